@@ -1,0 +1,1 @@
+rtl/echo_check/ec_pkg.sv
