@@ -1,0 +1,65 @@
+// echo-check reset synchronizer: asserts asynchronously, releases after
+// STAGES rising edges so the release meets recovery and removal at every
+// flop of the block.
+module ec_rst_sync #(
+    parameter int unsigned STAGES = 2
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
+);
+
+  logic [STAGES-1:0] sync_q;
+
+  // A chain of STAGES flops cleared by the raw reset; a one walks in from
+  // the bottom after the raw reset is released.
+  if (STAGES == 1) begin : gen_single
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sync_q <= '0;
+      end else begin
+        sync_q <= 1'b1;
+      end
+    end
+  end else begin : gen_chain
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sync_q <= '0;
+      end else begin
+        sync_q <= {sync_q[STAGES-2:0], 1'b1};
+      end
+    end
+  end
+
+  assign rst_no = sync_q[STAGES-1];
+
+`ifndef SYNTHESIS
+  initial begin
+    a_stages_valid :
+    assert (STAGES >= 1)
+    else $fatal(1, "ec_rst_sync: STAGES must be at least 1");
+  end
+
+  // verilog_format: off
+  // Assertion follows the raw reset without waiting for a clock edge, and
+  // the release waits for STAGES edges that each saw rst_ni high.
+  a_assert_then_hold :
+  assert property (@(posedge clk_i)
+    !rst_ni |-> !rst_no [* STAGES + 1])
+  else $error("ec_rst_sync: rst_no high during or too soon after reset");
+
+  // STAGES + 1 samples of rst_ni high: the release has reached rst_no.
+  a_release_within_stages :
+  assert property (@(posedge clk_i)
+    rst_ni [* STAGES + 1] |-> rst_no)
+  else $error("ec_rst_sync: rst_no not released after STAGES edges");
+
+  // Once released, rst_no stays high until the raw reset asserts again.
+  a_release_holds :
+  assert property (@(posedge clk_i)
+    rst_no ##1 rst_ni |-> rst_no)
+  else $error("ec_rst_sync: rst_no fell without rst_ni");
+  // verilog_format: on
+`endif
+
+endmodule
