@@ -204,7 +204,7 @@ package ec_pkg;
   function automatic rf_vec_t rf_reset_values(ec_cfg_t cfg);
     rf_vec_t values;
     values = '0;
-    for (int k = 0; k < NOUT; k++) begin
+    for (int unsigned k = 0; k < NOUT; k++) begin
       values[NREGS+k] = cfg.safe_out[k];
     end
     return values;

@@ -1,0 +1,305 @@
+// echo-check top level: a self-checking control sequencer. The pipelined
+// engine (sy-I) and the checker (sy-S) share one program store and one input
+// sample; two switch controller copies, a fault latch and voted output ports
+// make sure only checked results reach the pins.
+module echo_check #(
+    parameter ec_pkg::ec_cfg_t CFG = ec_pkg::EC_CFG_DEFAULT,
+    parameter type prog_req_t = ec_pkg::prog_req_t,
+    parameter type cfg_req_t = ec_pkg::cfg_req_t
+) (
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  prog_req_t            prog_req_i,
+    output logic                 prog_err_o,
+    input  cfg_req_t             cfg_req_i,
+    output logic                 cfg_ack_o,
+    input  ec_pkg::in_vec_t      in_i,
+    output ec_pkg::out_vec_t     out_o,
+    output logic                 fault_o,
+    output ec_pkg::fault_cause_t fault_cause_o
+);
+
+  // Synchronized reset: asserted asynchronously, released on the clock.
+  logic                                           rst_sync_n;
+
+  // Input sample shared by both machines.
+  ec_pkg::in_vec_t                                in_sample_q;
+
+  // Pipeline and its store port A.
+  logic                                           pipe_bank;
+  ec_pkg::pc_t                                    pipe_addr;
+  ec_pkg::instr_t                                 pipe_data;
+  ec_pkg::retire_t                                pipe_retire;
+  ec_pkg::pc_t                                    pipe_vpc;
+  logic                                           pipe_fetch_stop;
+
+  // Checker and its store port B.
+  logic                                           shadow_bank;
+  ec_pkg::pc_t                                    shadow_addr;
+  ec_pkg::instr_t                                 shadow_data;
+  ec_pkg::fault_cause_t                           shadow_mismatch;
+  logic                                           shadow_out_we;
+  logic                   [ec_pkg::OUT_IDX_W-1:0] shadow_out_idx;
+  ec_pkg::data_t                                  shadow_out_data;
+
+  // Switch controller copy A (pipeline).
+  logic                                           sw_a_ack;
+  logic                                           sw_a_fetch_stop;
+  logic                                           sw_a_load;
+  ec_pkg::pc_t                                    sw_a_load_pc;
+  logic                                           sw_a_load_bank;
+  logic                                           sw_a_clear;
+  logic                                           sw_a_pending;
+  logic                                           sw_a_pending_bank;
+  logic                                           sw_a_started;
+  ec_pkg::switch_status_t                         sw_a_status;
+
+  // Switch controller copy B (checker and store guard).
+  logic                                           sw_b_ack;
+  logic                                           sw_b_fetch_stop;
+  logic                                           sw_b_load;
+  ec_pkg::pc_t                                    sw_b_load_pc;
+  logic                                           sw_b_load_bank;
+  logic                                           sw_b_clear;
+  logic                                           sw_b_pending;
+  logic                                           sw_b_pending_bank;
+  logic                                           sw_b_started;
+  ec_pkg::switch_status_t                         sw_b_status;
+
+  // Fault path.
+  logic                                           switch_mismatch;
+  ec_pkg::fault_cause_t                           fault_mismatch;
+  logic                   [                  1:0] fault_clear;
+  logic                                           out_safe;
+
+  // ---------------------------------------------------------------------------
+  // Reset synchronizer
+  // ---------------------------------------------------------------------------
+  ec_rst_sync u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_sync_n)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Input sample: an instruction in EX reads the value in_i had a cycle before
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      in_sample_q <= '0;
+    end else begin
+      in_sample_q <= in_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Program store: port A for the pipeline, port B for the checker
+  // ---------------------------------------------------------------------------
+  ec_prog_store #(
+      .prog_req_t(prog_req_t)
+  ) u_store (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_sync_n),
+      .prog_req_i          (prog_req_i),
+      .prog_err_o          (prog_err_o),
+      .a_bank_i            (pipe_bank),
+      .a_addr_i            (pipe_addr),
+      .a_data_o            (pipe_data),
+      .b_bank_i            (shadow_bank),
+      .b_addr_i            (shadow_addr),
+      .b_data_o            (shadow_data),
+      .guard_started_i     (sw_b_started),
+      .guard_pending_i     (sw_b_pending),
+      .guard_pending_bank_i(sw_b_pending_bank)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Pipelined engine (sy-I): fetch stops for a switch or a latched fault
+  // ---------------------------------------------------------------------------
+  assign pipe_fetch_stop = sw_a_fetch_stop || fault_o;
+
+  ec_pipe #(
+      .CFG(CFG)
+  ) u_pipe (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_sync_n),
+      .fetch_stop_i(pipe_fetch_stop),
+      .load_i      (sw_a_load),
+      .load_pc_i   (sw_a_load_pc),
+      .load_bank_i (sw_a_load_bank),
+      .clear_i     (sw_a_clear),
+      .imem_bank_o (pipe_bank),
+      .imem_addr_o (pipe_addr),
+      .imem_data_i (pipe_data),
+      .in_sample_i (in_sample_q),
+      .retire_o    (pipe_retire),
+      .vpc_o       (pipe_vpc)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Checker (sy-S)
+  // ---------------------------------------------------------------------------
+  ec_shadow #(
+      .CFG(CFG)
+  ) u_shadow (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_sync_n),
+      .load_i     (sw_b_load),
+      .load_pc_i  (sw_b_load_pc),
+      .load_bank_i(sw_b_load_bank),
+      .clear_i    (sw_b_clear),
+      .imem_bank_o(shadow_bank),
+      .imem_addr_o(shadow_addr),
+      .imem_data_i(shadow_data),
+      .retire_i   (pipe_retire),
+      .vpc_i      (pipe_vpc),
+      .mismatch_o (shadow_mismatch),
+      .out_we_o   (shadow_out_we),
+      .out_idx_o  (shadow_out_idx),
+      .out_data_o (shadow_out_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Switch controllers: copy A drives the pipeline, copy B the checker and the
+  // store guard
+  // ---------------------------------------------------------------------------
+  ec_switch_ctrl #(
+      .cfg_req_t(cfg_req_t)
+  ) u_switch_a (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_sync_n),
+      .cfg_req_i     (cfg_req_i),
+      .ack_o         (sw_a_ack),
+      .fetch_stop_o  (sw_a_fetch_stop),
+      .load_o        (sw_a_load),
+      .load_pc_o     (sw_a_load_pc),
+      .load_bank_o   (sw_a_load_bank),
+      .clear_o       (sw_a_clear),
+      .pending_o     (sw_a_pending),
+      .pending_bank_o(sw_a_pending_bank),
+      .started_o     (sw_a_started),
+      .status_o      (sw_a_status)
+  );
+
+  ec_switch_ctrl #(
+      .cfg_req_t(cfg_req_t)
+  ) u_switch_b (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_sync_n),
+      .cfg_req_i     (cfg_req_i),
+      .ack_o         (sw_b_ack),
+      .fetch_stop_o  (sw_b_fetch_stop),
+      .load_o        (sw_b_load),
+      .load_pc_o     (sw_b_load_pc),
+      .load_bank_o   (sw_b_load_bank),
+      .clear_o       (sw_b_clear),
+      .pending_o     (sw_b_pending),
+      .pending_bank_o(sw_b_pending_bank),
+      .started_o     (sw_b_started),
+      .status_o      (sw_b_status)
+  );
+
+  // One upset in either copy can only withhold the ack, and it is flagged.
+  assign cfg_ack_o = sw_a_ack && sw_b_ack;
+  assign switch_mismatch = sw_a_status != sw_b_status;
+
+  // ---------------------------------------------------------------------------
+  // Fault latch
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    fault_mismatch                 = shadow_mismatch;
+    fault_mismatch.switch_mismatch = shadow_mismatch.switch_mismatch || switch_mismatch;
+  end
+
+  assign fault_clear = {sw_b_clear, sw_a_clear};
+
+  ec_fault_ctrl u_fault (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_sync_n),
+      .mismatch_i   (fault_mismatch),
+      .clear_i      (fault_clear),
+      .fault_o      (fault_o),
+      .fault_cause_o(fault_cause_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Output ports: safe in the mismatching cycle already, while faulted and at
+  // a clearing load
+  // ---------------------------------------------------------------------------
+  assign out_safe = fault_o || (fault_mismatch != '0) || sw_a_clear || sw_b_clear;
+
+  ec_out_ports #(
+      .CFG(CFG)
+  ) u_out (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_n),
+      .we_i  (shadow_out_we),
+      .idx_i (shadow_out_idx),
+      .data_i(shadow_out_data),
+      .safe_i(out_safe),
+      .out_o (out_o)
+  );
+
+`ifndef SYNTHESIS
+  logic out_commit;
+  logic sw_outputs_differ;
+
+  // A checked write that the output ports take.
+  assign out_commit = shadow_out_we && !out_safe;
+
+  // Every output of a switch copy is a decode of its status, so any output
+  // difference between the copies shows as a switch mismatch. Both copies are
+  // one design: copy A's guard outputs and copy B's fetch stop drive nothing
+  // in the block and are only checked here.
+  assign sw_outputs_differ = (sw_a_ack != sw_b_ack) || (sw_a_fetch_stop != sw_b_fetch_stop)
+      || (sw_a_load != sw_b_load) || (sw_a_load_pc != sw_b_load_pc)
+      || (sw_a_load_bank != sw_b_load_bank) || (sw_a_clear != sw_b_clear)
+      || (sw_a_pending != sw_b_pending) || (sw_a_pending_bank != sw_b_pending_bank)
+      || (sw_a_started != sw_b_started);
+
+  a_switch_compare_covers_outputs :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n) sw_outputs_differ |-> switch_mismatch);
+
+  // cfg_ack_o needs both copies.
+  a_ack_needs_both :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n) cfg_ack_o |-> sw_a_ack && sw_b_ack);
+
+  // While the fault is latched the pins hold SAFE_OUT from the next cycle on.
+  a_safe_while_fault :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n) fault_o |=> (out_o == CFG.safe_out));
+
+  // No checked write reaches the ports while faulted or mismatching.
+  a_no_write_while_fault :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n) fault_o |-> !out_commit);
+
+  a_no_write_on_mismatch :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n) (fault_mismatch != '0) |-> !out_commit);
+
+  // Any mismatch latches the fault at the end of its cycle.
+  a_mismatch_latches :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n) (fault_mismatch != '0) |=> fault_o);
+
+  // verilog_format: off
+  // The pins change only on a checked write or a move to the safe value.
+  a_out_only_on_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n)
+    !shadow_out_we && !out_safe |=> $stable(out_o));
+
+  // A checked write shows on its pin in the next cycle.
+  a_out_commit_lands :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n)
+    out_commit |=> out_o[$past(shadow_out_idx)] == $past(shadow_out_data));
+
+  // A mismatch, a latched fault or a clearing load sends every pin to
+  // SAFE_OUT in the next cycle.
+  a_safe_next_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n)
+    out_safe |=> out_o == CFG.safe_out);
+  // verilog_format: on
+
+  // No new fetch while the fault is latched; in-flight slots still drain.
+  a_fetch_stop_on_fault :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n) fault_o |-> pipe_fetch_stop);
+`endif
+
+endmodule
