@@ -33,30 +33,41 @@ all: lint test elab
 # ---------------------------------------------------------------------------
 lint: lint-verilator lint-slang lint-format
 
-lint-verilator:
-	verilator --lint-only -Wall rtl/echo_check/lint.vlt -f $(RTL_F) --top-module $(TOP)
+# record = run a command, append PASS/FAIL <name> to build/check_results.txt
+record = mkdir -p $(BUILD); if $(2); then echo "PASS $(1)" >> $(BUILD)/check_results.txt; \
+  else echo "FAIL $(1)" >> $(BUILD)/check_results.txt; exit 1; fi
 
+lint-verilator:
+	@$(call record,lint-verilator,verilator --lint-only -Wall rtl/echo_check/lint.vlt -f $(RTL_F) --top-module $(TOP))
+
+# slang: every warning is an error, except the package's unused items: the
+# package carries the specification's full set of constants and helpers.
+SLANG_WAIVERS := -Wno-unused-package-parameter -Wno-unused-package-subroutine -Wno-unused-package-typedef
 lint-slang:
-	slang --top $(TOP) -Weverything -Werror -f $(RTL_F)
+	@$(call record,lint-slang,slang --top $(TOP) -Weverything $(SLANG_WAIVERS) -Werror -q -f $(RTL_F))
 
 lint-format:
-	verible-verilog-format --verify $(SV_FILES)
+	@$(call record,lint-format,verible-verilog-format --verify $(SV_FILES))
 
 # ---------------------------------------------------------------------------
 # test: every bench, every run of its run list
 # ---------------------------------------------------------------------------
-test: $(addprefix test-,$(BENCHES))
-	@cat $(addprefix $(BUILD)/,$(addsuffix /results.txt,$(BENCHES))) > $(BUILD)/test_results.txt
+test:
+	@test -n "$(BENCHES)" || { mkdir -p $(BUILD); echo "FAIL test: no bench" | tee $(BUILD)/test_results.txt; exit 1; }
+	@rm -f $(addprefix $(BUILD)/,$(addsuffix /results.txt,$(BENCHES)))
+	@$(MAKE) --no-print-directory -k $(addprefix test-,$(BENCHES)) || true
+	@mkdir -p $(BUILD); for b in $(BENCHES); do \
+	  cat $(BUILD)/$$b/results.txt 2> /dev/null || echo "FAIL $$b no results"; \
+	done > $(BUILD)/test_results.txt
 	@awk '/^PASS/{p++} /^FAIL/{f++} END{printf "test: %d passed, %d failed\n", p, f; exit (f>0 || p==0)}' \
 	  $(BUILD)/test_results.txt
 
-$(BUILD)/%/sim: FORCE
-	@mkdir -p $(BUILD)/$*
-	verilator $(SIM_FLAGS) -f $(call bench_dir,$*)/tb.f --Mdir $(BUILD)/$*/obj -o ../sim \
-	  > $(BUILD)/$*/build.log 2>&1 || { cat $(BUILD)/$*/build.log; exit 1; }
-
-$(addprefix test-,$(BENCHES)): test-%: $(BUILD)/%/sim
-	@runs=tests/cases/$*.runs; : > $(BUILD)/$*/results.txt; \
+$(addprefix test-,$(BENCHES)): test-%:
+	@mkdir -p $(BUILD)/$*; : > $(BUILD)/$*/results.txt
+	@verilator $(SIM_FLAGS) -f $(call bench_dir,$*)/tb.f --Mdir $(BUILD)/$*/obj -o ../sim \
+	  > $(BUILD)/$*/build.log 2>&1 || { tail -n 40 $(BUILD)/$*/build.log; \
+	  echo "FAIL $* build (log $(BUILD)/$*/build.log)" | tee $(BUILD)/$*/results.txt; exit 1; }
+	@runs=tests/cases/$*.runs; \
 	test -f $$runs || { echo "FAIL $* no run list $$runs" | tee $(BUILD)/$*/results.txt; exit 1; }; \
 	n=0; bad=0; \
 	while read -r args; do \
@@ -69,22 +80,44 @@ $(addprefix test-,$(BENCHES)): test-%: $(BUILD)/%/sim
 	  fi; \
 	done < $$runs; \
 	test $$n -gt 0 || { echo "FAIL $* empty run list" >> $(BUILD)/$*/results.txt; bad=1; }; \
-	grep -E '^(PASS|FAIL)' $(BUILD)/$*/results.txt; \
+	cat $(BUILD)/$*/results.txt; \
 	grep -h '^TARGET' $(BUILD)/$*/run*.log 2>/dev/null | sort -u || true; \
 	exit $$bad
-
-FORCE:
 
 # ---------------------------------------------------------------------------
 # elab: Yosys reads the whole design; no latch, loop, undriven or multi-driven
 # ---------------------------------------------------------------------------
+ELAB_SCRIPT := read_slang -DSYNTHESIS -f $(RTL_F) --top $(TOP); \
+  hierarchy -check -top $(TOP); proc; flatten; opt_clean; \
+  select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; \
+  check -assert -noinit; stat
 elab:
 	@mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -p 'read_slang -DSYNTHESIS -f $(RTL_F) --top $(TOP); \
-	  hierarchy -check -top $(TOP); proc; flatten; opt_clean; \
-	  select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; \
-	  check -assert -noinit; stat'
-	@echo "elab: $(TOP) elaborated, no latch, loop, undriven or multiply driven net"
+	@$(call record,elab,TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -p '$(ELAB_SCRIPT)')
+	@echo "elab: $(TOP) elaborated; no latch, combinational loop, undriven or multiply driven net"
 
 clean:
 	rm -rf $(BUILD)
+
+# ---------------------------------------------------------------------------
+# formal: every formal/echo_check/*.sby must PASS; a name ending in _xfail
+# must end in FAIL (the solver has to find the counterexample).
+# ---------------------------------------------------------------------------
+SBY_FILES := $(sort $(wildcard formal/echo_check/*.sby))
+formal:
+	@mkdir -p $(BUILD)/formal; : > $(BUILD)/formal/results.txt; bad=0; \
+	test -n "$(SBY_FILES)" || { echo "FAIL formal: no .sby file"; exit 1; }; \
+	for f in $(SBY_FILES); do \
+	  name=$$(basename $$f .sby); dir=$(BUILD)/formal/$$name; rm -rf $$dir; \
+	  TMPDIR=/tmp timeout 3600 sby -f -d $$dir $$f > $(BUILD)/formal/$$name.log 2>&1; \
+	  status=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(BUILD)/formal/$$name.log | tail -n 1); \
+	  engine=$$(sed -n 's/.*summary: engine_[0-9]* (\(.*\)) returned.*/\1/p' $(BUILD)/formal/$$name.log | head -n 1); \
+	  mode=$$(awk '/^mode/{print $$2}' $$f | head -n 1); depth=$$(awk '/^depth/{print $$2}' $$f | head -n 1); \
+	  case $$name in *_xfail) want=FAIL;; *) want=PASS;; esac; \
+	  if [ "$$status" = "$$want" ]; then verdict=PASS; else verdict=FAIL; bad=1; fi; \
+	  printf '%s %-28s mode %-5s depth %-3s engine %-18s result %s (expected %s)\n' \
+	    $$verdict $$name "$$mode" "$${depth:-none}" "$${engine:-none}" "$${status:-NONE}" $$want \
+	    | tee -a $(BUILD)/formal/results.txt; \
+	done; \
+	awk '/^PASS/{p++} /^FAIL/{f++} END{printf "formal: %d passed, %d failed\n", p, f}' $(BUILD)/formal/results.txt; \
+	exit $$bad
