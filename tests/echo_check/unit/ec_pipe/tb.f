@@ -1,0 +1,9 @@
+rtl/echo_check/ec_pkg.sv
+rtl/echo_check/ec_alu.sv
+rtl/echo_check/ec_regarray.sv
+rtl/echo_check/ec_vpc.sv
+rtl/echo_check/ec_pipe.sv
+tests/echo_check/unit/ec_pipe/ec_pipe_gen_pkg.sv
+tests/echo_check/unit/ec_pipe/ec_pipe_model_pkg.sv
+tests/echo_check/unit/ec_pipe/tb_ec_pipe.sv
+--top-module tb_ec_pipe
