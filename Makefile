@@ -47,7 +47,7 @@ lint-slang:
 	@$(call record,lint-slang,slang --top $(TOP) -Weverything $(SLANG_WAIVERS) -Werror -q -f $(RTL_F))
 
 lint-format:
-	@$(call record,lint-format,verible-verilog-format --verify $(SV_FILES))
+	@$(call record,lint-format,verible-verilog-format --verify --inplace $(SV_FILES))
 
 # ---------------------------------------------------------------------------
 # test: every bench, every run of its run list
