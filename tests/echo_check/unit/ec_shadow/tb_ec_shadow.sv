@@ -1,0 +1,593 @@
+// Unit bench of ec_shadow: correct retirement streams from an independent
+// model of the unpipelined machine, and single corruptions (write address,
+// write data, dropped or extra retirement, virtual PC) whose cause bits and
+// cycle are predicted by a model of the checker's compare rules.
+module tb_ec_shadow;
+  // A distinctive safe value per port, so a wrong index or a missed clear shows.
+  localparam ec_pkg::ec_cfg_t TB_CFG = '{
+      safe_out: {16'hB807, 16'hA906, 16'h9A05, 16'h8B04, 16'h7C03, 16'h6D02, 16'h5E01, 16'h4F00}
+  };
+  localparam int unsigned MAX_ERRORS = 10;
+  localparam int unsigned DETECT_WINDOW = 12;
+
+  typedef struct packed {
+    logic        retire_valid;
+    logic [4:0]  wa;
+    logic [15:0] wd;
+    logic [15:0] in_operand;
+    logic [5:0]  vpc;
+    logic        load;
+    logic [5:0]  load_pc;
+    logic        load_bank;
+    logic        clear;
+  } stim_t;
+
+  logic clk;
+  logic rst_n;
+  logic load;
+  ec_pkg::pc_t load_pc;
+  logic load_bank;
+  logic clear;
+  logic imem_bank;
+  ec_pkg::pc_t imem_addr;
+  ec_pkg::instr_t imem_data;
+  ec_pkg::retire_t retire;
+  ec_pkg::pc_t vpc;
+  ec_pkg::fault_cause_t mismatch;
+  logic out_we;
+  logic [2:0] out_idx;
+  ec_pkg::data_t out_data;
+
+  // The bench is the program store: two banks of 64 words, read combinationally.
+  bit [31:0] store_mem[2][64];
+  assign imem_data = store_mem[imem_bank][imem_addr];
+
+  ec_shadow #(
+      .CFG(TB_CFG)
+  ) dut (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .load_i     (load),
+      .load_pc_i  (load_pc),
+      .load_bank_i(load_bank),
+      .clear_i    (clear),
+      .imem_bank_o(imem_bank),
+      .imem_addr_o(imem_addr),
+      .imem_data_i(imem_data),
+      .retire_i   (retire),
+      .vpc_i      (vpc),
+      .mismatch_o (mismatch),
+      .out_we_o   (out_we),
+      .out_idx_o  (out_idx),
+      .out_data_o (out_data)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  ec_shadow_tb_pkg::spec_machine ref_machine;  // what the pipeline retires
+  ec_shadow_tb_pkg::spec_machine chk_machine;  // what the checker holds
+  ec_shadow_tb_pkg::program_gen gen;
+
+  int unsigned cycle_count;
+  int unsigned watchdog_limit;
+  int unsigned n_checks;
+  int unsigned n_errors;
+  int unsigned gap_left;
+  bit [15:0] safe_values[8];
+
+  // Cover counts.
+  int unsigned cov_func[16];
+  int unsigned cov_retire, cov_gap, cov_taken, cov_self_branch, cov_in_read, cov_in_write;
+  int unsigned cov_out_read, cov_out_write, cov_checked_out, cov_load, cov_load_clear;
+  int unsigned cov_load_retire, cov_reset, cov_bank_refill;
+  int unsigned inj_done[ec_shadow_tb_pkg::NUM_KINDS];
+  int unsigned inj_detected[ec_shadow_tb_pkg::NUM_KINDS];
+  int unsigned inj_masked[ec_shadow_tb_pkg::NUM_KINDS];
+  int unsigned inj_latency_max[ec_shadow_tb_pkg::NUM_KINDS];
+  int unsigned inj_cause[ec_shadow_tb_pkg::NUM_KINDS][16];
+  int unsigned extra_variant[4];
+
+  // Last retired slot, for stale repeats and fall-through slots.
+  bit last_valid;
+  bit [4:0] last_wa;
+  bit [15:0] last_wd;
+  bit last_taken;
+  bit [5:0] last_pc;
+
+  always @(posedge clk) begin
+    if (cycle_count > watchdog_limit) begin
+      $display("TEST FAILED: watchdog, %0d cycles", cycle_count);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  task automatic report_error(input string msg);
+    n_errors++;
+    $display("ERROR cycle %0d: %s", cycle_count, msg);
+    if (n_errors >= MAX_ERRORS) begin
+      $display("TEST FAILED: %0d errors", n_errors);
+      $fatal(1, "too many errors");
+    end
+  endtask
+
+  task automatic check_equal(input string what, input logic [31:0] got, input logic [31:0] want);
+    n_checks++;
+    if (got !== want) report_error($sformatf("%s: expected 0x%0h, got 0x%0h", what, want, got));
+  endtask
+
+  task automatic check_file();
+    for (int i = 0; i < ec_shadow_tb_pkg::NUM_RF; i++) begin
+      check_equal($sformatf("register file entry %0d", i), 32'(dut.u_rf.mem_q[i]),
+                  32'(chk_machine.regs[i]));
+    end
+  endtask
+
+  function automatic void refill_bank(bit bank);
+    for (int a = 0; a < ec_shadow_tb_pkg::NUM_WORDS; a++) store_mem[bank][a] = gen.word(6'(a));
+    cov_bank_refill++;
+  endfunction
+
+  // Rewrite a bank only while neither machine executes from it.
+  function automatic void maybe_refill(bit bank);
+    if ((!ref_machine.pc_known || ref_machine.bank != bank) &&
+        (!chk_machine.pc_known || chk_machine.bank != bank) && $urandom_range(
+            1
+        ) == 1)
+      refill_bank(bank);
+  endfunction
+
+  // Drive one cycle's inputs at the falling edge, compare the checker's
+  // outputs with the compare rules of the specification, then let the
+  // rising edge update the checker model as the checker must update.
+  task automatic apply_cycle(input stim_t stim, output bit [3:0] predicted);
+    bit [31:0] word;
+    bit [ 4:0] chk_wa;
+    bit [15:0] chk_result;
+    bit [ 5:0] chk_next_pc;
+    bit exp_pc, exp_wa, exp_wd, agree, exp_we;
+
+    retire.valid = stim.retire_valid;
+    retire.wa = stim.wa;
+    retire.wd = stim.wd;
+    retire.in_operand = stim.in_operand;
+    vpc = stim.vpc;
+    load = stim.load;
+    load_pc = stim.load_pc;
+    load_bank = stim.load_bank;
+    clear = stim.clear;
+    #1;
+
+    if (stim.retire_valid && !chk_machine.pc_known) begin
+      report_error("bench: retirement before the first load");
+    end
+    word = store_mem[chk_machine.bank][chk_machine.pc];
+    chk_machine.execute(word, stim.in_operand, chk_wa, chk_result, chk_next_pc);
+    exp_pc = chk_machine.pc_known && (chk_machine.pc != stim.vpc);
+    exp_wa = stim.retire_valid && (chk_wa != stim.wa);
+    exp_wd = stim.retire_valid && (chk_result != stim.wd);
+    agree = stim.retire_valid && chk_machine.pc_known && !exp_pc && !exp_wa && !exp_wd;
+    exp_we = agree && ec_shadow_tb_pkg::addr_is_out(chk_wa);
+    predicted = {1'b0, exp_pc, exp_wd, exp_wa};
+
+    check_equal("mismatch_o.switch_mismatch", 32'(mismatch.switch_mismatch), 32'd0);
+    check_equal("mismatch_o.wa_mismatch", 32'(mismatch.wa_mismatch), 32'(exp_wa));
+    check_equal("mismatch_o.wd_mismatch", 32'(mismatch.wd_mismatch), 32'(exp_wd));
+    // The PC after reset and before the first load is not specified.
+    if (chk_machine.pc_known) begin
+      check_equal("mismatch_o.pc_mismatch", 32'(mismatch.pc_mismatch), 32'(exp_pc));
+      check_equal("imem_addr_o", 32'(imem_addr), 32'(chk_machine.pc));
+      check_equal("imem_bank_o", 32'(imem_bank), 32'(chk_machine.bank));
+    end
+    check_equal("out_we_o", 32'(out_we), 32'(exp_we));
+    if (exp_we) begin
+      check_equal("out_idx_o", 32'(out_idx), 32'(chk_wa[2:0]));
+      check_equal("out_data_o", 32'(out_data), 32'(chk_result));
+      cov_checked_out++;
+    end
+    check_file();
+
+    @(posedge clk);
+    // On agreement the checker writes and steps; a load wins for the PC and
+    // a clear wins over the write.
+    if (agree) chk_machine.commit(chk_wa, chk_result, chk_next_pc);
+    if (stim.load) chk_machine.load(stim.load_pc, stim.load_bank, stim.clear);
+    @(negedge clk);
+    cycle_count++;
+  endtask
+
+  function automatic stim_t idle_stim();
+    stim_t stim;
+    stim = '0;
+    stim.wa = 5'($urandom);
+    stim.wd = 16'($urandom);
+    stim.in_operand = 16'($urandom);
+    stim.vpc = ref_machine.pc_known ? ref_machine.pc : 6'($urandom);
+    return stim;
+  endfunction
+
+  // The correct slot of the next instruction of the reference machine.
+  function automatic void next_slot(output bit [4:0] wa, output bit [15:0] wd,
+                                    output bit [15:0] in_operand, output bit [5:0] next_pc);
+    bit [31:0] word;
+    word = store_mem[ref_machine.bank][ref_machine.pc];
+    in_operand = 16'($urandom);
+    ref_machine.execute(word, in_operand, wa, wd, next_pc);
+  endfunction
+
+  function automatic void retire_reference(bit [4:0] wa, bit [15:0] wd, bit [5:0] next_pc);
+    bit [31:0] word;
+    word = store_mem[ref_machine.bank][ref_machine.pc];
+    cov_retire++;
+    cov_func[word[25:22]]++;
+    if (wd == 16'd0) cov_taken++;
+    if (wd == 16'd0 && word[31:26] == ref_machine.pc) cov_self_branch++;
+    if (ec_shadow_tb_pkg::addr_is_in(word[16:12])) cov_in_read++;
+    if (ec_shadow_tb_pkg::addr_is_out(word[16:12])) cov_out_read++;
+    if (ec_shadow_tb_pkg::addr_is_in(wa)) cov_in_write++;
+    if (ec_shadow_tb_pkg::addr_is_out(wa)) cov_out_write++;
+    last_valid = 1'b1;
+    last_wa = wa;
+    last_wd = wd;
+    last_taken = (wd == 16'd0);
+    last_pc = ref_machine.pc;
+    ref_machine.commit(wa, wd, next_pc);
+  endfunction
+
+  function automatic void pick_gap();
+    int unsigned roll;
+    roll = $urandom_range(99);
+    if (roll < 60) gap_left = 0;
+    else if (roll < 75) gap_left = 1;
+    else if (roll < 87) gap_left = 4;
+    else if (roll < 96) gap_left = $urandom_range(2, 3);
+    else gap_left = $urandom_range(5, 12);
+  endfunction
+
+  // One cycle of a correct stream: a retirement or a gap, vpc the PC of the
+  // next instruction to retire, loads (with or without clear) in gaps.
+  task automatic stream_cycle(input bit allow_load, input bit expect_clean,
+                              output bit [3:0] predicted);
+    stim_t stim;
+    bit [4:0] wa;
+    bit [15:0] wd, in_operand;
+    bit [5:0] next_pc;
+    stim = idle_stim();
+    if (gap_left == 0) begin
+      next_slot(wa, wd, in_operand, next_pc);
+      stim.retire_valid = 1'b1;
+      stim.wa = wa;
+      stim.wd = wd;
+      stim.in_operand = in_operand;
+      retire_reference(wa, wd, next_pc);
+      pick_gap();
+      // A load in a retirement cycle takes the PC; the write still happens.
+      if (allow_load && $urandom_range(99) < 2) begin
+        stim.load = 1'b1;
+        stim.load_pc = 6'($urandom);
+        stim.load_bank = ref_machine.bank;
+        cov_load_retire++;
+      end
+    end else begin
+      gap_left--;
+      cov_gap++;
+      if (allow_load && $urandom_range(99) < 4) begin
+        stim.load = 1'b1;
+        stim.load_pc = 6'($urandom);
+        stim.load_bank = 1'($urandom);
+        stim.clear = 1'($urandom);
+        maybe_refill(stim.load_bank);
+      end
+    end
+    if (stim.load) begin
+      cov_load++;
+      if (stim.clear) cov_load_clear++;
+      ref_machine.load(stim.load_pc, stim.load_bank, stim.clear);
+    end
+    apply_cycle(stim, predicted);
+    if (expect_clean) begin
+      if (predicted != 4'd0)
+        report_error("bench: checker model predicts a mismatch on a correct stream");
+      if (!ref_machine.same_as(chk_machine))
+        report_error("bench: reference and checker models differ");
+    end
+  endtask
+
+  // A gap cycle with a load, and optionally a clear, of a random PC and bank.
+  task automatic load_cycle(input bit with_clear);
+    stim_t stim;
+    bit [3:0] predicted;
+    stim = idle_stim();
+    stim.load = 1'b1;
+    stim.load_pc = 6'($urandom);
+    stim.load_bank = 1'($urandom);
+    stim.clear = with_clear;
+    maybe_refill(stim.load_bank);
+    cov_load++;
+    if (with_clear) cov_load_clear++;
+    ref_machine.load(stim.load_pc, stim.load_bank, stim.clear);
+    apply_cycle(stim, predicted);
+    gap_left = $urandom_range(0, 2);
+  endtask
+
+  // Reset asserted between edges; the register file must go to its reset
+  // values at once. Starts and ends at a falling edge.
+  task automatic reset_in_operation();
+    stim_t stim;
+    stim = idle_stim();
+    retire.valid = 1'b0;
+    retire.wa = stim.wa;
+    retire.wd = stim.wd;
+    retire.in_operand = stim.in_operand;
+    load = 1'b0;
+    clear = 1'b0;
+    #2 rst_n = 1'b0;
+    #1;
+    cov_reset++;
+    ref_machine.reset();
+    chk_machine.reset();
+    check_file();
+    check_equal("out_we_o in reset", 32'(out_we), 32'd0);
+    repeat ($urandom_range(
+        1, 3
+    )) begin
+      @(negedge clk);
+      cycle_count++;
+      check_file();
+    end
+    #2 rst_n = 1'b1;
+    @(negedge clk);
+    cycle_count++;
+    check_file();
+  endtask
+
+  // One injected corruption, checked cycle by cycle until the checker must
+  // have reacted, then a load with clear to start the next one clean.
+  task automatic run_injection(input int unsigned kind);
+    stim_t stim;
+    bit [3:0] predicted, expected_first;
+    bit [4:0] wa;
+    bit [15:0] wd, in_operand;
+    bit [5:0] next_pc, dropped_pc;
+    int unsigned waited, variant;
+    bit detected;
+
+    stim = idle_stim();
+    expected_first = 4'd0;
+    case (kind)
+      ec_shadow_tb_pkg::INJ_WA, ec_shadow_tb_pkg::INJ_WD: begin
+        next_slot(wa, wd, in_operand, next_pc);
+        stim.retire_valid = 1'b1;
+        stim.wa = wa;
+        stim.wd = wd;
+        stim.in_operand = in_operand;
+        if (kind == ec_shadow_tb_pkg::INJ_WA) begin
+          stim.wa = wa ^ 5'($urandom_range(1, 31));
+          expected_first = 4'b0001;
+        end else begin
+          stim.wd = wd ^ 16'($urandom_range(1, 65535));
+          expected_first = 4'b0010;
+        end
+        retire_reference(wa, wd, next_pc);
+      end
+      ec_shadow_tb_pkg::INJ_DROP: begin
+        // The pipeline retires the slot (the reference advances) but valid is lost.
+        next_slot(wa, wd, in_operand, next_pc);
+        stim.wa = wa;
+        stim.wd = wd;
+        stim.in_operand = in_operand;
+        dropped_pc = ref_machine.pc;
+        retire_reference(wa, wd, next_pc);
+        expected_first = 4'b0000;
+      end
+      ec_shadow_tb_pkg::INJ_EXTRA: begin
+        // A retirement the pipeline did not make, with a plausible slot.
+        variant = $urandom_range(3);
+        if (variant == 2 && !last_taken) variant = 0;
+        if (variant == 1 && !last_valid) variant = 0;
+        extra_variant[variant]++;
+        stim.retire_valid = 1'b1;
+        case (variant)
+          0: begin  // the next slot, retired once too early
+            next_slot(wa, wd, in_operand, next_pc);
+            stim.wa = wa;
+            stim.wd = wd;
+            stim.in_operand = in_operand;
+          end
+          1: begin  // the last retired slot again
+            stim.wa = last_wa;
+            stim.wd = last_wd;
+          end
+          2: begin  // the fall-through slot a taken branch should have squashed
+            ref_machine.execute(store_mem[ref_machine.bank][last_pc+6'd1], stim.in_operand, wa, wd,
+                                next_pc);
+            stim.wa = wa;
+            stim.wd = wd;
+          end
+          default: begin
+            stim.wa = gen.pick_addr(50, 18);
+          end
+        endcase
+      end
+      default: begin
+        // Virtual PC corrupted for one cycle, in a gap or a retirement.
+        if ($urandom_range(1) == 1) begin
+          next_slot(wa, wd, in_operand, next_pc);
+          stim.retire_valid = 1'b1;
+          stim.wa = wa;
+          stim.wd = wd;
+          stim.in_operand = in_operand;
+          retire_reference(wa, wd, next_pc);
+        end
+        stim.vpc = stim.vpc ^ 6'($urandom_range(1, 63));
+        expected_first = 4'b0100;
+      end
+    endcase
+    inj_done[kind]++;
+    apply_cycle(stim, predicted);
+
+    // Causes that the specification fixes for the injection cycle itself.
+    if (kind != ec_shadow_tb_pkg::INJ_EXTRA && predicted != expected_first) begin
+      report_error($sformatf(
+                   "bench: %s predicted causes %b, specification gives %b",
+                   ec_shadow_tb_pkg::kind_name(
+                       kind
+                   ),
+                   predicted,
+                   expected_first
+                   ));
+    end
+    detected = (predicted != 4'd0);
+    waited   = 0;
+    if (kind == ec_shadow_tb_pkg::INJ_DROP) begin
+      // The next cycle's vpc has moved past the dropped slot unless it branched to itself.
+      // The PC compare fires in that cycle, together with any wa/wd compare
+      // of a retirement in the same cycle.
+      stream_cycle(1'b0, 1'b0, predicted);
+      waited = 1;
+      if (predicted[2] != (next_pc != dropped_pc)) begin
+        report_error($sformatf(
+                     "bench: dropped slot at pc %0d, next pc %0d, predicted causes %b",
+                     dropped_pc,
+                     next_pc,
+                     predicted
+                     ));
+      end
+      detected = (predicted != 4'd0);
+    end
+    while (!detected && waited < DETECT_WINDOW) begin
+      stream_cycle(1'b0, 1'b0, predicted);
+      waited++;
+      detected = (predicted != 4'd0);
+    end
+    if (detected) begin
+      inj_detected[kind]++;
+      inj_cause[kind][predicted]++;
+      if (waited > inj_latency_max[kind]) inj_latency_max[kind] = waited;
+    end else begin
+      inj_masked[kind]++;
+    end
+    // The checker neither writes nor steps while it disagrees; keep checking.
+    repeat ($urandom_range(0, 3)) stream_cycle(1'b0, 1'b0, predicted);
+    load_cycle(1'b1);
+    if (!ref_machine.same_as(chk_machine))
+      report_error("bench: resynchronizing load left the models apart");
+  endtask
+
+  initial begin
+    int unsigned seed, cycles, injections, kind;
+    bit [4:0] kind_mask;
+    string mode, kinds;
+    bit [3:0] predicted;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("mode=%s", mode)) mode = "clean";
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+    if (!$value$plusargs("injections=%d", injections)) injections = 400;
+    if (!$value$plusargs("inject=%s", kinds)) kinds = "all";
+    void'($urandom(seed));
+    process::self().srandom(seed);
+    watchdog_limit = (mode == "inject") ? injections * 120 + 2000 : cycles * 2 + 2000;
+
+    case (kinds)
+      "wa": kind_mask = 5'b00001;
+      "wd": kind_mask = 5'b00010;
+      "drop": kind_mask = 5'b00100;
+      "extra": kind_mask = 5'b01000;
+      "pc": kind_mask = 5'b10000;
+      default: kind_mask = 5'b11111;
+    endcase
+
+    for (int k = 0; k < 8; k++) safe_values[k] = TB_CFG.safe_out[k];
+    ref_machine = new(safe_values);
+    chk_machine = new(safe_values);
+    gen = new();
+    for (int b = 0; b < 2; b++) refill_bank(1'(b));
+    cov_bank_refill = 0;
+    gap_left = 0;
+    last_valid = 1'b0;
+    last_taken = 1'b0;
+
+    // Random initial state, then reset asserted asynchronously before the
+    // first clock edge; the register file must reach its reset values at once.
+    rst_n = 1'b1;
+    retire = '0;
+    load = 1'b0;
+    clear = 1'b0;
+    load_pc = '0;
+    load_bank = 1'b0;
+    vpc = '0;
+    reset_in_operation();
+    load_cycle(1'($urandom));
+
+    if (mode == "inject") begin
+      for (int n = 0; n < int'(injections); n++) begin
+        repeat ($urandom_range(3, 40)) stream_cycle(1'b1, 1'b1, predicted);
+        do kind = $urandom_range(ec_shadow_tb_pkg::NUM_KINDS - 1); while (!kind_mask[kind]);
+        run_injection(kind);
+        if ($urandom_range(99) < 2) begin
+          reset_in_operation();
+          load_cycle(1'($urandom));
+        end
+      end
+    end else begin
+      for (int n = 0; n < int'(cycles); n++) begin
+        stream_cycle(1'b1, 1'b1, predicted);
+        if ($urandom_range(2999) == 0) begin
+          reset_in_operation();
+          load_cycle(1'($urandom));
+        end
+      end
+    end
+
+    $display("COVER retirements %0d, gap cycles %0d, taken branches %0d, branches to self %0d",
+             cov_retire, cov_gap, cov_taken, cov_self_branch);
+    $display(
+        "COVER IN reads %0d, IN writes %0d, OUT reads %0d, OUT writes %0d, checked OUT writes %0d",
+        cov_in_read, cov_in_write, cov_out_read, cov_out_write, cov_checked_out);
+    $display(
+        "COVER loads %0d (with clear %0d, in a retirement cycle %0d), resets %0d, bank refills %0d",
+        cov_load, cov_load_clear, cov_load_retire, cov_reset, cov_bank_refill);
+    for (int f = 0; f < 16; f++) begin
+      $display("COVER ALU function %0d retired %0d", f, cov_func[f]);
+      if (cov_func[f] == 0) report_error($sformatf("cover: ALU function %0d never retired", f));
+    end
+    if (cov_taken == 0 || cov_in_read == 0 || cov_in_write == 0 || cov_checked_out == 0 ||
+        cov_load_clear == 0 || cov_load == cov_load_clear || cov_reset == 0)
+      report_error("cover: a stream cover point was never reached");
+    if (mode == "inject") begin
+      $display("COVER extra-retirement variants: next %0d, stale %0d, fall-through %0d, random %0d",
+               extra_variant[0], extra_variant[1], extra_variant[2], extra_variant[3]);
+      for (int k = 0; k < int'(ec_shadow_tb_pkg::NUM_KINDS); k++) begin
+        if (kind_mask[k]) begin
+          $display(
+              "COVER injection %s: injected %0d, detected %0d, masked %0d, worst detection delay %0d cycles",
+              ec_shadow_tb_pkg::kind_name(k), inj_done[k], inj_detected[k], inj_masked[k],
+              inj_latency_max[k]);
+          for (int c = 1; c < 16; c++) begin
+            if (inj_cause[k][c] != 0) begin
+              $display("COVER injection %s: first causes pc/wd/wa=%03b %0d times",
+                       ec_shadow_tb_pkg::kind_name(k), 3'(c), inj_cause[k][c]);
+            end
+          end
+          if (inj_detected[k] == 0) begin
+            report_error($sformatf(
+                         "cover: injection %s never exercised", ec_shadow_tb_pkg::kind_name(k)));
+          end
+        end
+      end
+    end
+    $display("CHECKS %0d over %0d cycles", n_checks, cycle_count);
+    if (n_checks == 0) report_error("no check was made");
+    if (n_errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d errors", n_errors);
+      $fatal(1, "test failed");
+    end
+  end
+
+endmodule
