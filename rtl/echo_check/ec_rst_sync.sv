@@ -34,6 +34,19 @@ module ec_rst_sync #(
   assign rst_no = sync_q[STAGES-1];
 
 `ifndef SYNTHESIS
+  // Set by the raw reset without waiting for an edge, cleared by the next
+  // edge that sees rst_ni high: sampled high at an edge, it tells that the
+  // raw reset was low at some time since the previous edge, which sampling
+  // rst_ni at the edges alone misses.
+  logic rst_low_seen_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rst_low_seen_q <= 1'b1;
+    end else begin
+      rst_low_seen_q <= 1'b0;
+    end
+  end
+
   initial begin
     a_stages_valid :
     assert (STAGES >= 1)
@@ -48,16 +61,17 @@ module ec_rst_sync #(
     !rst_ni |-> !rst_no [* STAGES + 1])
   else $error("ec_rst_sync: rst_no high during or too soon after reset");
 
-  // STAGES + 1 samples of rst_ni high: the release has reached rst_no.
+  // STAGES edges that saw rst_ni high with no reset since the edge before:
+  // the release has reached rst_no.
   a_release_within_stages :
   assert property (@(posedge clk_i)
-    rst_ni [* STAGES + 1] |-> rst_no)
+    (rst_ni && !rst_low_seen_q) [* STAGES] |-> rst_no)
   else $error("ec_rst_sync: rst_no not released after STAGES edges");
 
   // Once released, rst_no stays high until the raw reset asserts again.
   a_release_holds :
   assert property (@(posedge clk_i)
-    rst_no ##1 rst_ni |-> rst_no)
+    rst_no ##1 (rst_ni && !rst_low_seen_q) |-> rst_no)
   else $error("ec_rst_sync: rst_no fell without rst_ni");
   // verilog_format: on
 `endif

@@ -1,0 +1,4 @@
+rtl/echo_check/ec_pkg.sv
+rtl/echo_check/ec_rst_sync.sv
+tests/echo_check/unit/ec_rst_sync/tb_ec_rst_sync.sv
+--top-module tb_ec_rst_sync
