@@ -59,13 +59,16 @@ module ec_shadow #(
   );
 
   // ---------------------------------------------------------------------------
-  // Compare with the retire slot; the PC is compared in every cycle
+  // Compare with the retire slot; the PC is compared in every cycle but the
+  // load cycle. Both PCs are overwritten at that edge with the pipe empty,
+  // so the compare there guards nothing, and a checker left behind by an
+  // earlier fault would otherwise block the clearing switch meant to end it.
   // ---------------------------------------------------------------------------
   always_comb begin
     mismatch                 = '0;
     mismatch.wa_mismatch     = retire_i.valid && (instr.wa != retire_i.wa);
     mismatch.wd_mismatch     = retire_i.valid && (result != retire_i.wd);
-    mismatch.pc_mismatch     = pc_q != vpc_i;
+    mismatch.pc_mismatch     = !load_i && (pc_q != vpc_i);
     mismatch.switch_mismatch = 1'b0;
   end
 
@@ -151,9 +154,6 @@ module ec_shadow #(
     load_i |=> (pc_q == $past(load_pc_i)) && (bank_q == $past(load_bank_i)));
   // verilog_format: on
 
-  // The switch-copy compare is the top level's; the checker never sets it.
-  a_no_switch_cause :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !mismatch_o.switch_mismatch);
 `endif
 
 endmodule

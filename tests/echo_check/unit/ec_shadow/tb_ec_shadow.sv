@@ -1,7 +1,8 @@
 // Unit bench of ec_shadow: correct retirement streams from an independent
-// model of the unpipelined machine, and single corruptions (write address,
-// write data, dropped or extra retirement, virtual PC) whose cause bits and
-// cycle are predicted by a model of the checker's compare rules.
+// model of the unpipelined machine, single corruptions (write address, write
+// data, dropped or extra retirement, virtual PC) whose cause bits and cycle
+// are predicted by a model of the checker's compare rules, and directed load
+// cycles with a PC difference, where the PC compare does not count.
 module tb_ec_shadow;
   // A distinctive safe value per port, so a wrong index or a missed clear shows.
   localparam ec_pkg::ec_cfg_t TB_CFG = '{
@@ -83,6 +84,9 @@ module tb_ec_shadow;
   int unsigned cov_retire, cov_gap, cov_taken, cov_self_branch, cov_in_read, cov_in_write;
   int unsigned cov_out_read, cov_out_write, cov_checked_out, cov_load, cov_load_clear;
   int unsigned cov_load_retire, cov_reset, cov_bank_refill;
+  int unsigned cov_load_pc_diff, cov_load_pc_diff_retire, cov_load_pc_diff_flagged;
+  int unsigned cov_load_pc_diff_out_write;
+  int unsigned dir_left_behind, dir_vpc_wrong, dir_silent_after, dir_retire_in_load[3];
   int unsigned inj_done[ec_shadow_tb_pkg::NUM_KINDS];
   int unsigned inj_detected[ec_shadow_tb_pkg::NUM_KINDS];
   int unsigned inj_masked[ec_shadow_tb_pkg::NUM_KINDS];
@@ -147,7 +151,7 @@ module tb_ec_shadow;
     bit [ 4:0] chk_wa;
     bit [15:0] chk_result;
     bit [ 5:0] chk_next_pc;
-    bit exp_pc, exp_wa, exp_wd, agree, exp_we;
+    bit pc_differs, exp_pc, exp_wa, exp_wd, agree, exp_we;
 
     retire.valid = stim.retire_valid;
     retire.wa = stim.wa;
@@ -165,7 +169,10 @@ module tb_ec_shadow;
     end
     word = store_mem[chk_machine.bank][chk_machine.pc];
     chk_machine.execute(word, stim.in_operand, chk_wa, chk_result, chk_next_pc);
-    exp_pc = chk_machine.pc_known && (chk_machine.pc != stim.vpc);
+    pc_differs = chk_machine.pc_known && (chk_machine.pc != stim.vpc);
+    // Both PCs are overwritten at a load edge with the pipe empty, so the PC
+    // compare does not count in a load cycle; write address and data do.
+    exp_pc = pc_differs && !stim.load;
     exp_wa = stim.retire_valid && (chk_wa != stim.wa);
     exp_wd = stim.retire_valid && (chk_result != stim.wd);
     agree = stim.retire_valid && chk_machine.pc_known && !exp_pc && !exp_wa && !exp_wd;
@@ -175,9 +182,12 @@ module tb_ec_shadow;
     check_equal("mismatch_o.switch_mismatch", 32'(mismatch.switch_mismatch), 32'd0);
     check_equal("mismatch_o.wa_mismatch", 32'(mismatch.wa_mismatch), 32'(exp_wa));
     check_equal("mismatch_o.wd_mismatch", 32'(mismatch.wd_mismatch), 32'(exp_wd));
-    // The PC after reset and before the first load is not specified.
-    if (chk_machine.pc_known) begin
+    // The PC after reset and before the first load is not specified, but a
+    // load cycle never counts the PC compare, whatever the PC holds.
+    if (chk_machine.pc_known || stim.load) begin
       check_equal("mismatch_o.pc_mismatch", 32'(mismatch.pc_mismatch), 32'(exp_pc));
+    end
+    if (chk_machine.pc_known) begin
       check_equal("imem_addr_o", 32'(imem_addr), 32'(chk_machine.pc));
       check_equal("imem_bank_o", 32'(imem_bank), 32'(chk_machine.bank));
     end
@@ -188,6 +198,12 @@ module tb_ec_shadow;
       cov_checked_out++;
     end
     check_file();
+    if (stim.load && pc_differs) begin
+      cov_load_pc_diff++;
+      if (stim.retire_valid) cov_load_pc_diff_retire++;
+      if (exp_wa || exp_wd) cov_load_pc_diff_flagged++;
+      if (exp_we) cov_load_pc_diff_out_write++;
+    end
 
     @(posedge clk);
     // On agreement the checker writes and steps; a load wins for the PC and
@@ -343,6 +359,142 @@ module tb_ec_shadow;
     check_file();
   endtask
 
+  // The load cycle of the directed cases: a random entry PC and bank, with
+  // vpc still showing the PC difference that the case built up.
+  function automatic stim_t directed_load_stim(bit [5:0] stale_vpc, bit with_clear);
+    stim_t stim;
+    stim = idle_stim();
+    stim.vpc = stale_vpc;
+    stim.load = 1'b1;
+    stim.load_pc = 6'($urandom);
+    stim.load_bank = 1'($urandom);
+    stim.clear = with_clear;
+    return stim;
+  endfunction
+
+  // After a load both PCs are the entry PC, and a correct stream is silent.
+  task automatic expect_silent_after_load(input bit [5:0] entry_pc, input string what);
+    bit [3:0] predicted;
+    int unsigned stream_len;
+    check_equal($sformatf("%s: imem_addr_o after the load", what), 32'(imem_addr), 32'(entry_pc));
+    if (!ref_machine.same_as(chk_machine) || ref_machine.pc != entry_pc)
+      report_error($sformatf("bench: %s: models apart after the load", what));
+    gap_left   = 0;
+    stream_len = $urandom_range(6, 20);
+    // A correct stream reports any predicted mismatch itself; count the silent cycles.
+    repeat (stream_len) begin
+      stream_cycle(1'b0, 1'b1, predicted);
+      if (predicted == 4'd0) dir_silent_after++;
+    end
+  endtask
+
+  // A PC difference that persists into a load cycle. Either the checker is
+  // left behind by a dropped retirement (the pipeline moved on; a clearing
+  // load ends it), or vpc is wrong for a few cycles up to and including the
+  // load. The PC compare fires before the load and must not count in it.
+  task automatic directed_pc_into_load(input bit left_behind);
+    stim_t stim;
+    bit [3:0] predicted;
+    bit [4:0] wa;
+    bit [15:0] wd, in_operand;
+    bit [5:0] next_pc, stale_vpc;
+    bit with_clear;
+    string what;
+
+    what = left_behind ? "checker left behind into a load" : "wrong vpc into a load";
+    with_clear = 1'($urandom);
+    if (left_behind) begin
+      stim = idle_stim();
+      next_slot(wa, wd, in_operand, next_pc);
+      stim.wa = wa;
+      stim.wd = wd;
+      stim.in_operand = in_operand;
+      retire_reference(wa, wd, next_pc);
+      apply_cycle(stim, predicted);
+      if (predicted != 4'd0)
+        report_error($sformatf("bench: %s: causes %b at the drop", what, predicted));
+      // The register files now differ by the dropped write: only a clear resynchronizes.
+      with_clear = 1'b1;
+    end
+    // True vpc of the pipeline, or a wrong one; a self-branch leaves no
+    // difference behind, so fall back to a wrong vpc.
+    stale_vpc = ref_machine.pc;
+    if (!left_behind || stale_vpc == chk_machine.pc)
+      stale_vpc = chk_machine.pc ^ 6'($urandom_range(1, 63));
+    if (left_behind) dir_left_behind++;
+    else dir_vpc_wrong++;
+
+    repeat ($urandom_range(
+        0, 4
+    )) begin
+      stim = idle_stim();
+      stim.vpc = stale_vpc;
+      apply_cycle(stim, predicted);
+      if (predicted != 4'b0100)
+        report_error($sformatf("bench: %s: causes %b before the load", what, predicted));
+    end
+
+    stim = directed_load_stim(stale_vpc, with_clear);
+    if (stim.vpc == chk_machine.pc) report_error($sformatf("bench: %s: no PC difference", what));
+    maybe_refill(stim.load_bank);
+    cov_load++;
+    if (with_clear) cov_load_clear++;
+    ref_machine.load(stim.load_pc, stim.load_bank, stim.clear);
+    apply_cycle(stim, predicted);
+    if (predicted != 4'd0)
+      report_error($sformatf("bench: %s: causes %b in the load cycle", what, predicted));
+    expect_silent_after_load(stim.load_pc, what);
+  endtask
+
+  // A retirement presented in a load cycle with a PC difference. The switch
+  // empties the pipe before a load, so this is the unit's contract only:
+  // write address and data are still compared there (variants 0 and 1, a
+  // corrupted slot the pipeline did not retire, so neither model writes),
+  // and a slot that agrees is a checked retirement (variant 2).
+  task automatic directed_retire_in_load(input int unsigned variant);
+    stim_t stim;
+    bit [3:0] predicted, expected;
+    bit [4:0] wa;
+    bit [15:0] wd, in_operand;
+    bit [5:0] next_pc;
+
+    stim = directed_load_stim(ref_machine.pc ^ 6'($urandom_range(1, 63)), 1'($urandom));
+    next_slot(wa, wd, in_operand, next_pc);
+    stim.retire_valid = 1'b1;
+    stim.wa = wa;
+    stim.wd = wd;
+    stim.in_operand = in_operand;
+    case (variant)
+      0: begin
+        stim.wa  = wa ^ 5'($urandom_range(1, 31));
+        expected = 4'b0001;
+      end
+      1: begin
+        stim.wd  = wd ^ 16'($urandom_range(1, 65535));
+        expected = 4'b0010;
+      end
+      default: begin
+        retire_reference(wa, wd, next_pc);
+        expected = 4'b0000;
+      end
+    endcase
+    dir_retire_in_load[variant]++;
+    maybe_refill(stim.load_bank);
+    cov_load++;
+    if (stim.clear) cov_load_clear++;
+    ref_machine.load(stim.load_pc, stim.load_bank, stim.clear);
+    apply_cycle(stim, predicted);
+    if (predicted != expected) begin
+      report_error($sformatf(
+                   "bench: retirement in a load cycle, variant %0d: causes %b, specification gives %b",
+                   variant,
+                   predicted,
+                   expected
+                   ));
+    end
+    expect_silent_after_load(stim.load_pc, "retirement in a load cycle");
+  endtask
+
   // One injected corruption, checked cycle by cycle until the checker must
   // have reacted, then a load with clear to start the next one clean.
   task automatic run_injection(input int unsigned kind);
@@ -477,7 +629,7 @@ module tb_ec_shadow;
   endtask
 
   initial begin
-    int unsigned seed, cycles, injections, kind;
+    int unsigned seed, cycles, injections, kind, load_cases;
     bit [4:0] kind_mask;
     string mode, kinds;
     bit [3:0] predicted;
@@ -487,9 +639,11 @@ module tb_ec_shadow;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     if (!$value$plusargs("injections=%d", injections)) injections = 400;
     if (!$value$plusargs("inject=%s", kinds)) kinds = "all";
+    if (!$value$plusargs("load_cases=%d", load_cases)) load_cases = 40;
     void'($urandom(seed));
     process::self().srandom(seed);
     watchdog_limit = (mode == "inject") ? injections * 120 + 2000 : cycles * 2 + 2000;
+    watchdog_limit += load_cases * 40;
 
     case (kinds)
       "wa": kind_mask = 5'b00001;
@@ -521,6 +675,16 @@ module tb_ec_shadow;
     vpc = '0;
     reset_in_operation();
     load_cycle(1'($urandom));
+
+    // Directed load cycles with a PC difference, from synchronized models.
+    for (int n = 0; n < int'(load_cases); n++) begin
+      repeat ($urandom_range(2, 8)) stream_cycle(1'b1, 1'b1, predicted);
+      case (n % 5)
+        0: directed_pc_into_load(1'b1);
+        1: directed_pc_into_load(1'b0);
+        default: directed_retire_in_load(n % 5 - 2);
+      endcase
+    end
 
     if (mode == "inject") begin
       for (int n = 0; n < int'(injections); n++) begin
@@ -554,6 +718,21 @@ module tb_ec_shadow;
       $display("COVER ALU function %0d retired %0d", f, cov_func[f]);
       if (cov_func[f] == 0) report_error($sformatf("cover: ALU function %0d never retired", f));
     end
+    $display(
+        "COVER load cycles with a PC difference %0d (with a retirement %0d, wa/wd flagged in %0d, checked OUT write in %0d)",
+        cov_load_pc_diff, cov_load_pc_diff_retire, cov_load_pc_diff_flagged,
+        cov_load_pc_diff_out_write);
+    $display(
+        "COVER directed PC difference into a load: checker left behind %0d, wrong vpc %0d, silent cycles after the load %0d",
+        dir_left_behind, dir_vpc_wrong, dir_silent_after);
+    $display(
+        "COVER directed retirement in a load cycle: wa corrupted %0d, wd corrupted %0d, agreeing %0d",
+        dir_retire_in_load[0], dir_retire_in_load[1], dir_retire_in_load[2]);
+    if (load_cases >= 5 && (dir_left_behind == 0 || dir_vpc_wrong == 0 ||
+        dir_retire_in_load[0] == 0 || dir_retire_in_load[1] == 0 || dir_retire_in_load[2] == 0 ||
+        cov_load_pc_diff_flagged == 0))
+      report_error("cover: a directed load case was never reached");
+    if (cov_load_pc_diff == 0) report_error("cover: no load cycle with a PC difference");
     if (cov_taken == 0 || cov_in_read == 0 || cov_in_write == 0 || cov_checked_out == 0 ||
         cov_load_clear == 0 || cov_load == cov_load_clear || cov_reset == 0)
       report_error("cover: a stream cover point was never reached");
