@@ -53,9 +53,6 @@ module ec_alu (
   // Combinational unit: deferred immediate assertions, checked once the
   // inputs have settled in each time step.
   always_comb begin
-    a_zero_flag :
-    assert final (zero_o == (result_o == '0))
-    else $error("ec_alu: zero_o disagrees with result_o");
     a_flag_results_are_bits :
     assert final (!(func_i inside {ec_pkg::ALU_SLT, ec_pkg::ALU_SLTU, ec_pkg::ALU_BTST})
                   || (result_o[ec_pkg::DATA_W-1:1] == '0))

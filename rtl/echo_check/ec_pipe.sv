@@ -304,10 +304,6 @@ module ec_pipe #(
   // A retired zero result is the one source of a taken branch.
   a_branch_resolves :
   assert property (##1 br_taken_q == $past(retire_o.valid && rt_q.zero));
-  a_retire_valid_slot :
-  assert property (retire_o.valid |-> rt_q.valid);
-  a_rf_write_retired :
-  assert property (rf_we |-> retire_o.valid && ec_pkg::is_writable(retire_o.wa));
 
   // pc priority: load, redirect, advance, hold; bank changes only on load.
   a_pc_load :

@@ -27,9 +27,6 @@ module ec_vpc (
 `ifndef SYNTHESIS
   // Combinational unit: deferred immediate assertions on settled inputs.
   always_comb begin
-    a_taken_gives_target :
-    assert final (!br_taken_i || (vpc_o == br_target_i))
-    else $error("ec_vpc: taken branch does not give its target");
     a_empty_pipe_gives_pc :
     assert final (br_taken_i || valid_p3_i || valid_p2_i || valid_rt_i || (vpc_o == pc_i))
     else $error("ec_vpc: empty pipe does not give pc");

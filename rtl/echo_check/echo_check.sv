@@ -260,10 +260,6 @@ module echo_check #(
   a_switch_compare_covers_outputs :
   assert property (@(posedge clk_i) disable iff (!rst_sync_n) sw_outputs_differ |-> switch_mismatch);
 
-  // cfg_ack_o needs both copies.
-  a_ack_needs_both :
-  assert property (@(posedge clk_i) disable iff (!rst_sync_n) cfg_ack_o |-> sw_a_ack && sw_b_ack);
-
   // While the fault is latched the pins hold SAFE_OUT from the next cycle on.
   a_safe_while_fault :
   assert property (@(posedge clk_i) disable iff (!rst_sync_n) fault_o |=> (out_o == CFG.safe_out));

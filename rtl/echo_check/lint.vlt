@@ -10,6 +10,10 @@ lint_off -rule UNUSEDPARAM -file "*/ec_pkg.sv"
 // index bits (2:0) of a register address by design.
 lint_off -rule UNUSEDSIGNAL -file "*/ec_pkg.sv" -match "*Bits of function variable are not used: 'addr'*"
 
-// Concurrent assertions sample the reset in their disable iff clause; no
-// synchronous logic uses the asynchronous reset nets as data.
-lint_off -rule SYNCASYNCNET
+// The synchronizer's last stage is the block reset (asynchronous use) and
+// each stage is data to the next (synchronous use): that is its purpose.
+lint_off -rule SYNCASYNCNET -file "*/ec_rst_sync.sv" -match "*sync_q*"
+
+// The raw reset is sampled as data only by the synchronizer's assertions
+// (its assert-then-hold and release checks); no logic uses it as data.
+lint_off -rule SYNCASYNCNET -file "*/echo_check.sv" -match "*rst_ni*"
