@@ -110,7 +110,8 @@ prog_err_o    one flop         0            high in cycle c + 1 when the write i
                                             was dropped; back-to-back drops keep it high
 cfg_ack_o     AND of both      0            high from cycle 6 of a switch; low from the
               copies' ACK                   cycle after the first cycle, 6 or later, in
-              decode                        which valid is low
+              decode                        which valid is low; high for cycle 6 alone
+                                            if valid was low in any of cycles 1 to 5
 out_o         majority of      SAFE_OUT     a checked OUT write retiring in cycle t shows
               three flops                   in t + 1; SAFE_OUT from the cycle after a
                                             mismatch or a clearing load, and held while
@@ -264,17 +265,18 @@ target     21:16  pc_t    branch target
 in_operand 15:0   data_t  input sample value read in EX
 ========== ====== ======= ==================================================
 
-``switch_status_t``, 13 bits, the whole state of one switch controller
+``switch_status_t``, 14 bits, the whole state of one switch controller
 copy (the two copies are compared as a whole):
 
 =========== ====== ============== ============================================
 field       bits   type           meaning
 =========== ====== ============== ============================================
-state       12:11  switch_state_e IDLE, DRAIN, LOAD, ACK
-drain_count 10:9   logic [1:0]    drain cycle 1-4 counted 0-3; 0 outside DRAIN
-bank        8      logic          captured bank
-entry_pc    7:2    pc_t           captured entry PC
-clear       1      logic          captured clear flag
+state       13:12  switch_state_e IDLE, DRAIN, LOAD, ACK
+drain_count 11:10  logic [1:0]    drain cycle 1-4 counted 0-3; 0 outside DRAIN
+bank        9      logic          captured bank
+entry_pc    8:3    pc_t           captured entry PC
+clear       2      logic          captured clear flag
+released    1      logic          valid sampled low in DRAIN or LOAD
 started     0      logic          a switch has loaded since reset
 =========== ====== ============== ============================================
 
@@ -450,8 +452,8 @@ imem_data_i  in  ec_pkg::instr_t       port B word, comb. from the store
 retire_i     in  ec_pkg::retire_t      the pipeline's retire slot
 vpc_i        in  ec_pkg::pc_t          the pipeline's virtual PC
 mismatch_o   out ec_pkg::fault_cause_t comb.: wa and wd bits when retire_i.valid,
-                                       the pc bit in every cycle; switch_mismatch
-                                       is always 0
+                                       the pc bit in every cycle but a load
+                                       cycle; switch_mismatch is always 0
 out_we_o     out logic                 comb.: agreeing retirement to an OUT address
 out_idx_o    out logic [2:0]           comb.: its port index, wa[2:0]
 out_data_o   out ec_pkg::data_t        comb.: its value (the checker's result)
@@ -486,8 +488,10 @@ status_o       out ec_pkg::switch_status_t the whole state, for the copy compare
 All outputs are decodes of the one state register ``status_q``, which
 resets to IDLE with every field zero. The fields are captured only in
 IDLE when valid is sampled high; ``started`` is set at the edge that ends
-the LOAD cycle; ACK returns to IDLE at the first edge that samples valid
-low.
+the LOAD cycle; ``released`` is set when valid is sampled low in DRAIN or
+LOAD. ACK returns to IDLE at the first edge that samples valid low, or at
+the end of cycle 6 when ``released`` is set, even if valid has risen again:
+a new request is then taken in IDLE, never acknowledged without its load.
 
 ec_fault_ctrl
 -------------

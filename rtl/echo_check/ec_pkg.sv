@@ -160,6 +160,7 @@ package ec_pkg;
     logic          bank;         // captured bank
     pc_t           entry_pc;     // captured entry PC
     logic          clear;        // captured clear flag
+    logic          released;     // valid sampled low since capture
     logic          started;      // a switch has loaded since reset
   } switch_status_t;
 

@@ -28,6 +28,7 @@ module ec_switch_ctrl #(
       bank: 1'b0,
       entry_pc: '0,
       clear: 1'b0,
+      released: 1'b0,
       started: 1'b0
   };
 
@@ -49,11 +50,13 @@ module ec_switch_ctrl #(
           status_d.bank        = cfg_req_i.bank;
           status_d.entry_pc    = cfg_req_i.entry_pc;
           status_d.clear       = cfg_req_i.clear;
+          status_d.released    = 1'b0;
         end
       end
       // Fixed drain length whatever the pipe holds: it keeps the ack latency
       // constant and lets the last fetched slot retire and resolve.
       ec_pkg::SW_DRAIN: begin
+        status_d.released = status_q.released || !cfg_req_i.valid;
         if (status_q.drain_count == DRAIN_LAST) begin
           status_d.state       = ec_pkg::SW_LOAD;
           status_d.drain_count = 2'd0;
@@ -62,13 +65,16 @@ module ec_switch_ctrl #(
         end
       end
       ec_pkg::SW_LOAD: begin
-        status_d.state   = ec_pkg::SW_ACK;
-        status_d.started = 1'b1;
+        status_d.state    = ec_pkg::SW_ACK;
+        status_d.started  = 1'b1;
+        status_d.released = status_q.released || !cfg_req_i.valid;
       end
       // Four-phase handshake: ack holds until valid is sampled low. A request
-      // that fell early therefore sees ack for exactly one cycle.
+      // whose valid fell during the drain or load sees ack for exactly one
+      // cycle, even if valid has risen again: that is a new request, taken
+      // in IDLE, never one acknowledged without being loaded.
       ec_pkg::SW_ACK: begin
-        if (!cfg_req_i.valid) begin
+        if (!cfg_req_i.valid || status_q.released) begin
           status_d.state = ec_pkg::SW_IDLE;
         end
       end
@@ -101,10 +107,6 @@ module ec_switch_ctrl #(
   assign status_o = status_q;
 
 `ifndef SYNTHESIS
-  // Acknowledge only in ACK.
-  a_ack_only_in_ack :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ack_o |-> (status_q.state == ec_pkg::SW_ACK));
-
   // The timeline from capture in cycle 0: fetch stopped through drain
   // (cycles 1-4) and load (cycle 5), ack in cycle 6.
   a_switch_timeline :
@@ -131,12 +133,19 @@ module ec_switch_ctrl #(
     !capture |=> $stable(status_q.bank) && $stable(status_q.entry_pc) && $stable(status_q.clear));
   // verilog_format: on
 
-  // Ack holds while valid is high and falls once valid is sampled low.
+  // Ack holds while valid is high and falls once valid is sampled low; a
+  // request released before ack sees ack for one cycle.
+  // verilog_format: off
   a_ack_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ack_o && cfg_req_i.valid |=> ack_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ack_o && cfg_req_i.valid && !status_q.released |=> ack_o);
+  // verilog_format: on
 
   a_ack_released :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ack_o && !cfg_req_i.valid |=> !ack_o);
+
+  a_ack_one_cycle_after_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ack_o && status_q.released |=> !ack_o);
 
   // Ack rises only from a load; started never falls without a reset.
   a_ack_after_load :

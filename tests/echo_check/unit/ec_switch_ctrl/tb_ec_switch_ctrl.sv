@@ -1,7 +1,8 @@
 // Unit bench of ec_switch_ctrl: random four-phase handshakes, early
-// release, field changes while pending, immediate re-requests, long idle
-// gaps and asynchronous resets, every output checked every cycle against a
-// model of the switch timeline, and the acknowledge latency measured.
+// release, early release followed by a new request, field changes while
+// pending, immediate re-requests, long idle gaps and asynchronous resets,
+// every output checked every cycle against a model of the switch timeline,
+// and the acknowledge latency measured.
 module tb_ec_switch_ctrl;
 
   localparam int unsigned MAX_ERRORS = 10;
@@ -10,8 +11,21 @@ module tb_ec_switch_ctrl;
   typedef enum int unsigned {
     EP_NORMAL = 0,  // valid held until ack, dropped one to four ack cycles later
     EP_EARLY  = 1,  // valid dropped before ack: ack for exactly one cycle
-    EP_LONG   = 2   // valid held long after ack
+    EP_LONG   = 2,  // valid held long after ack
+    EP_REREQ  = 3   // valid low in the drain or load, then high again: a new request
   } episode_e;
+
+  localparam int unsigned NUM_EPISODE_KINDS = 4;
+  // Directed re-requests: valid falls in cycle 1 to 5 and rises again in
+  // every later cycle up to REREQ_LAST_RISE, past the ack in cycle 6.
+  localparam int unsigned REREQ_LAST_RISE = 8;
+  localparam int unsigned REREQ_RANDOM_LAST_RISE = 10;
+
+  typedef struct {
+    bit bank;
+    bit [5:0] entry_pc;
+    bit clear;
+  } req_fields_t;
 
   logic clk;
   logic rst_n;
@@ -73,7 +87,11 @@ module tb_ec_switch_ctrl;
   int unsigned n_acked;
 
   // Cover counts.
-  int unsigned cov_episode[3];
+  int unsigned cov_episode[NUM_EPISODE_KINDS];
+  // Re-request covers: [fall cycle][rise cycle] of the directed sweep.
+  int unsigned cov_rereq_cell[6][REREQ_RANDOM_LAST_RISE+1];
+  int unsigned cov_rereq_valid_in_ack, cov_rereq_valid_after_ack, cov_rereq_bounce;
+  int unsigned cov_rereq_random, cov_rereq_field_change, cov_rereq_second_clear;
   int unsigned cov_ack_one_cycle, cov_reassert, cov_field_change, cov_long_gap;
   int unsigned cov_first_start, cov_with_clear, cov_without_clear, cov_reset_total;
   int unsigned cov_reset_in_state[4];
@@ -101,8 +119,8 @@ module tb_ec_switch_ctrl;
     if (got !== want) report_error($sformatf("%s: expected 0x%0h, got 0x%0h", what, want, got));
   endtask
 
-  // Every output against the model. The drain counter is fixed by the
-  // specification only in the drain cycles (0-3 for cycles 1-4).
+  // Every output against the model. The drain counter counts drain cycles
+  // 1-4 as 0-3 and is 0 outside DRAIN.
   task automatic check_outputs();
     check_equal("ack_o", 32'(ack), 32'(model.ack()));
     check_equal("fetch_stop_o", 32'(fetch_stop), 32'(model.fetch_stop()));
@@ -118,8 +136,11 @@ module tb_ec_switch_ctrl;
     check_equal("status_o.entry_pc", 32'(status.entry_pc), 32'(model.entry_pc));
     check_equal("status_o.clear", 32'(status.clear), 32'(model.clear));
     check_equal("status_o.started", 32'(status.started), 32'(model.started));
+    check_equal("status_o.released", 32'(status.released), 32'(model.released));
     if (model.state == ec_pkg::SW_DRAIN) begin
       check_equal("status_o.drain_count", 32'(status.drain_count), 32'(model.cycle_in_switch - 1));
+    end else begin
+      check_equal("status_o.drain_count outside DRAIN", 32'(status.drain_count), 32'd0);
     end
   endtask
 
@@ -252,13 +273,174 @@ module tb_ec_switch_ctrl;
     if (!reset_seen && kind == EP_EARLY && ack_cycles == 1) cov_ack_one_cycle++;
   endtask
 
+  // The outputs in cycle cyc of a re-request episode, written out from the
+  // switch table independently of the model class: the first request loads
+  // in cycle 5 and is acknowledged in cycle 6 alone; the controller is idle
+  // from cycle 7 and the second request is captured in the first idle cycle
+  // that samples valid high (second_cycle0), then runs its own timeline.
+  task automatic check_rerequest_cycle(input int unsigned cyc, input bit [5:1] early_valid,
+                                       input int unsigned second_cycle0,
+                                       input int unsigned last_ack, input bit started_before,
+                                       input req_fields_t first, input req_fields_t second);
+    bit want_ack, want_pending, want_load, want_released, check_fields;
+    req_fields_t want;
+    want_ack = 1'b0;
+    want_pending = 1'b0;
+    want_load = 1'b0;
+    want_released = 1'b0;
+    check_fields = (cyc > 0);
+    want = first;
+    if (cyc >= 1 && cyc <= 5) begin
+      want_pending = 1'b1;
+      want_load = (cyc == 5);
+      for (int unsigned prior = 1; prior < cyc; prior++) begin
+        if (!early_valid[prior]) want_released = 1'b1;
+      end
+    end else if (cyc == 6) begin
+      want_ack = 1'b1;
+      want_released = 1'b1;
+    end else if (cyc > 6 && cyc <= second_cycle0) begin
+      want_released = 1'b1;
+    end else if (cyc > second_cycle0) begin
+      want = second;
+      want_pending = (cyc <= second_cycle0 + 5);
+      want_load = (cyc == second_cycle0 + 5);
+      want_ack = (cyc >= second_cycle0 + 6) && (cyc <= last_ack);
+    end
+    check_equal($sformatf("re-request cycle %0d ack_o", cyc), 32'(ack), 32'(want_ack));
+    check_equal($sformatf("re-request cycle %0d pending_o", cyc), 32'(pending), 32'(want_pending));
+    check_equal($sformatf("re-request cycle %0d load_o", cyc), 32'(load), 32'(want_load));
+    check_equal($sformatf("re-request cycle %0d started_o", cyc), 32'(started),
+                32'(started_before || cyc >= 6));
+    check_equal($sformatf("re-request cycle %0d fetch_stop_o", cyc), 32'(fetch_stop),
+                32'(!(started_before || cyc >= 6) || want_pending));
+    if (check_fields) begin
+      check_equal($sformatf("re-request cycle %0d status_o.released", cyc), 32'(status.released),
+                  32'(want_released));
+      check_equal($sformatf("re-request cycle %0d load_pc_o", cyc), 32'(load_pc),
+                  32'(want.entry_pc));
+      check_equal($sformatf("re-request cycle %0d load_bank_o", cyc), 32'(load_bank),
+                  32'(want.bank));
+      check_equal($sformatf("re-request cycle %0d clear_o", cyc), 32'(clear),
+                  32'(want_load && want.clear));
+    end
+  endtask
+
+  // Valid high in cycle 0, early_valid[c] in cycles 1-5 (at least one low),
+  // then low until rise_cycle and high from it with the second request's
+  // fields, held until the second ack has been seen for a few cycles.
+  task automatic run_rerequest_episode(input bit [5:1] early_valid, input int unsigned rise_cycle,
+                                       input int unsigned gap, input bit directed);
+    req_fields_t first, second, drive;
+    int unsigned second_cycle0, last_ack, hold_after_ack;
+    bit [2:0] fall_cycle;  // first cycle of 1-5 with valid low
+    int unsigned first_ack_cycles, second_ack_cycles, falls;
+    bit started_before, change_fields, valid;
+
+    reset_seen = 1'b0;
+    reset_at_episode_cycle = -1;
+    episode_cycle = 0;
+    repeat (gap) idle_tick();
+    while (in_reset || model.state != ec_pkg::SW_IDLE) idle_tick();
+    reset_seen = 1'b0;
+
+    first.bank = 1'($urandom);
+    first.entry_pc = 6'($urandom);
+    first.clear = 1'($urandom);
+    second.bank = !first.bank;
+    second.entry_pc = first.entry_pc ^ 6'($urandom_range(1, 63));
+    second.clear = !first.clear;
+    change_fields = ($urandom_range(99) < 40);
+    hold_after_ack = $urandom_range(1, 4);
+    second_cycle0 = (rise_cycle > ec_switch_model_pkg::ACK_CYCLE + 1) ? rise_cycle :
+        ec_switch_model_pkg::ACK_CYCLE + 1;
+    // Valid is low in last_ack, so ack is high from cycle 6 of the second
+    // request up to and including last_ack.
+    last_ack = second_cycle0 + ec_switch_model_pkg::ACK_CYCLE + hold_after_ack;
+    started_before = model.started;
+    first_ack_cycles = 0;
+    second_ack_cycles = 0;
+    cov_episode[EP_REREQ]++;
+
+    for (int unsigned cyc = 0; cyc <= last_ack + 1 && !reset_seen; cyc++) begin
+      episode_cycle = cyc;
+      check_rerequest_cycle(cyc, early_valid, second_cycle0, last_ack, started_before, first,
+                            second);
+      if (ack && cyc <= second_cycle0) first_ack_cycles++;
+      if (ack && cyc > second_cycle0) second_ack_cycles++;
+      if (cyc == 0) valid = 1'b1;
+      else if (cyc <= ec_switch_model_pkg::LOAD_CYCLE) valid = early_valid[cyc];
+      else valid = (cyc >= rise_cycle) && (cyc < last_ack);
+      // The host holds the second request's fields from its rise until it
+      // is captured; everything else is ignored by the controller.
+      if (cyc == 0) begin
+        drive = first;
+      end else if (cyc >= rise_cycle && cyc <= second_cycle0) begin
+        drive = second;
+      end else if (change_fields) begin
+        drive.bank = 1'($urandom);
+        drive.entry_pc = 6'($urandom);
+        drive.clear = 1'($urandom);
+      end else begin
+        drive = (cyc < rise_cycle) ? first : second;
+      end
+      tick(valid, drive.bank, drive.entry_pc, drive.clear);
+    end
+    if (reset_seen) return;
+
+    check_equal("re-request: ack cycles of the released request", first_ack_cycles, 1);
+    check_equal("re-request: ack cycles of the new request", second_ack_cycles, hold_after_ack + 1);
+    fall_cycle = 0;
+    falls = 0;
+    for (int unsigned cyc = ec_switch_model_pkg::LOAD_CYCLE; cyc >= 1; cyc--) begin
+      if (!early_valid[cyc]) fall_cycle = 3'(cyc);
+      if (!early_valid[cyc] && (cyc == 1 || early_valid[cyc-1])) falls++;
+    end
+    if (directed) cov_rereq_cell[fall_cycle][rise_cycle]++;
+    else cov_rereq_random++;
+    if (falls > 1) cov_rereq_bounce++;
+    if (rise_cycle <= ec_switch_model_pkg::ACK_CYCLE) cov_rereq_valid_in_ack++;
+    else cov_rereq_valid_after_ack++;
+    if (change_fields) cov_rereq_field_change++;
+    if (second.clear) cov_rereq_second_clear++;
+  endtask
+
+  // Every fall cycle 1-5 with every later rise cycle up to REREQ_LAST_RISE,
+  // free of random resets so that each cell runs to the end.
+  task automatic run_rerequest_sweep();
+    int unsigned saved_reset_per_mille;
+    bit [5:1] early_valid;
+    saved_reset_per_mille = reset_per_mille;
+    reset_per_mille = 0;
+    for (int unsigned fall = 1; fall <= ec_switch_model_pkg::LOAD_CYCLE; fall++) begin
+      for (int unsigned rise = fall + 1; rise <= REREQ_LAST_RISE; rise++) begin
+        for (int unsigned bit_cycle = 1; bit_cycle <= 5; bit_cycle++) begin
+          early_valid[bit_cycle] = (bit_cycle < fall) || (bit_cycle >= rise);
+        end
+        run_rerequest_episode(early_valid, rise, $urandom_range(0, 3), 1'b1);
+      end
+    end
+    reset_per_mille = saved_reset_per_mille;
+  endtask
+
+  // A random valid pattern in cycles 1-5 with at least one low cycle, then
+  // a rise in cycle 6 to REREQ_RANDOM_LAST_RISE.
+  task automatic run_random_rerequest(input int unsigned gap);
+    bit [5:1] early_valid;
+    early_valid = 5'($urandom);
+    early_valid[$urandom_range(1, 5)] = 1'b0;
+    run_rerequest_episode(early_valid, $urandom_range(
+                          ec_switch_model_pkg::ACK_CYCLE, REREQ_RANDOM_LAST_RISE), gap, 1'b0);
+  endtask
+
   initial begin
-    int unsigned seed, switches, gap, roll;
+    int unsigned seed, switches, gap, roll, rereq_percent, missing_cells;
     episode_e kind;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("switches=%d", switches)) switches = 400;
     if (!$value$plusargs("reset_per_mille=%d", reset_per_mille)) reset_per_mille = 4;
+    if (!$value$plusargs("rereq_percent=%d", rereq_percent)) rereq_percent = 10;
     void'($urandom(seed));
     process::self().srandom(seed);
     watchdog_limit = switches * 400 + 5000;
@@ -281,11 +463,14 @@ module tb_ec_switch_ctrl;
     assert_reset();
     @(negedge clk);
 
+    run_rerequest_sweep();
+
     while (n_acked < switches) begin
       roll = $urandom_range(99);
       if (roll < 55) kind = EP_NORMAL;
       else if (roll < 85) kind = EP_EARLY;
       else kind = EP_LONG;
+      if ($urandom_range(99) < rereq_percent) kind = EP_REREQ;
       roll = $urandom_range(99);
       if (roll < 20) begin
         gap = 0;
@@ -298,7 +483,8 @@ module tb_ec_switch_ctrl;
         gap = $urandom_range(100, 300);
         cov_long_gap++;
       end
-      run_episode(kind, gap);
+      if (kind == EP_REREQ) run_random_rerequest(gap);
+      else run_episode(kind, gap);
     end
     repeat (3) idle_tick();
 
@@ -315,6 +501,25 @@ module tb_ec_switch_ctrl;
         cov_reset_total, cov_reset_before_edge, cov_reset_after_edge,
         cov_reset_in_state[ec_pkg::SW_IDLE], cov_reset_in_state[ec_pkg::SW_DRAIN],
         cov_reset_in_state[ec_pkg::SW_LOAD], cov_reset_in_state[ec_pkg::SW_ACK]);
+    missing_cells = 0;
+    for (int unsigned fall = 1; fall <= ec_switch_model_pkg::LOAD_CYCLE; fall++) begin
+      string row;
+      row = "";
+      for (int unsigned rise = fall + 1; rise <= REREQ_LAST_RISE; rise++) begin
+        row = {row, $sformatf(" r%0d:%0d", rise, cov_rereq_cell[fall][rise])};
+        if (cov_rereq_cell[fall][rise] == 0) missing_cells++;
+      end
+      $display("COVER re-request after valid fell in cycle %0d, rise cycle:count%s", fall, row);
+    end
+    $display(
+        "COVER re-request episodes %0d (random %0d): valid high in the ack cycle %0d, after it %0d",
+        cov_episode[EP_REREQ], cov_rereq_random, cov_rereq_valid_in_ack, cov_rereq_valid_after_ack);
+    $display("COVER re-request several falls %0d, field changes %0d, second request with clear %0d",
+             cov_rereq_bounce, cov_rereq_field_change, cov_rereq_second_clear);
+    if (missing_cells != 0) report_error("cover: a directed re-request cell did not complete");
+    if (cov_rereq_valid_in_ack == 0 || cov_rereq_valid_after_ack == 0 ||
+        cov_rereq_field_change == 0 || cov_rereq_second_clear == 0)
+      report_error("cover: a re-request cover point was never reached");
     if (cov_episode[EP_NORMAL] == 0 || cov_ack_one_cycle == 0 || cov_episode[EP_LONG] == 0 ||
         cov_reassert == 0 || cov_field_change == 0 || cov_long_gap == 0 || cov_with_clear == 0 ||
         cov_without_clear == 0 || cov_first_start < 2)
