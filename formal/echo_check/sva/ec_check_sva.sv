@@ -1,0 +1,156 @@
+// Concurrent assertions of echo_check, bound into the top level: the
+// two-machine properties of the proof harness (no mismatch, checker PC equal
+// to the virtual PC, equal register files and banks), and the store holding,
+// under every valid slot, the word that slot was fetched with.
+module ec_check_sva (
+    input logic                                                               clk_i,
+    input logic                                                               rst_ni,
+    input ec_pkg::fault_cause_t                                               shadow_mismatch_i,
+    input logic                                                               switch_mismatch_i,
+    input logic                                                               retire_valid_i,
+    input ec_pkg::pc_t                                                        pipe_vpc_i,
+    input ec_pkg::pc_t                                                        shadow_pc_i,
+    input ec_pkg::rf_vec_t                                                    pipe_rf_i,
+    input ec_pkg::rf_vec_t                                                    shadow_rf_i,
+    input logic                                                               pipe_bank_i,
+    input logic                                                               shadow_bank_i,
+    input ec_pkg::pc_t                                                        pipe_pc_i,
+    input ec_pkg::instr_t                                                     pipe_data_i,
+    input logic                                                               p3_valid_i,
+    input logic                                                               p2_valid_i,
+    input logic                                                               rt_valid_i,
+    input logic                 [ec_pkg::PROG_DEPTH-1:0][ec_pkg::INSTR_W-1:0] bank0_i,
+    input logic                 [ec_pkg::PROG_DEPTH-1:0][ec_pkg::INSTR_W-1:0] bank1_i
+);
+
+  // Set by a bench, through a hierarchical reference, from the moment it
+  // forces an upset into either machine (a register file entry, a flop) until
+  // both machines hold one architectural state again: after the clearing
+  // switch's load, or a reset. While it is set the properties below are off,
+  // since an upset is meant to make the machines differ and the checker fire.
+  // Nothing in the design writes it.
+  bit upset_expected = 1'b0;
+
+  // ---------------------------------------------------------------------------
+  // Ghost slots: PC and word of each slot at its fetch
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    ec_pkg::pc_t    pc;
+    ec_pkg::instr_t word;
+  } fetched_t;
+
+  fetched_t fetched_p3_q;
+  fetched_t fetched_p2_q;
+  fetched_t fetched_rt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetched_p3_q <= '0;
+      fetched_p2_q <= '0;
+      fetched_rt_q <= '0;
+    end else begin
+      fetched_p3_q <= '{pc: pipe_pc_i, word: pipe_data_i};
+      fetched_p2_q <= fetched_p3_q;
+      fetched_rt_q <= fetched_p2_q;
+    end
+  end
+
+  // The word the pipeline's bank holds now at a PC.
+  function automatic ec_pkg::instr_t store_word(input ec_pkg::pc_t at);
+    return pipe_bank_i ? bank1_i[at] : bank0_i[at];
+  endfunction
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni || upset_expected);
+
+  // verilog_format: off
+  // ---------------------------------------------------------------------------
+  // The two machines hold one architectural state
+  // ---------------------------------------------------------------------------
+  // Without an upset the checker never reports a mismatch.
+  a_no_mismatch :
+  assert property (shadow_mismatch_i == '0)
+  else $error("a_no_mismatch: checker reports wa %0b wd %0b pc %0b (checker pc %0d, vpc %0d)",
+              $sampled(shadow_mismatch_i.wa_mismatch), $sampled(shadow_mismatch_i.wd_mismatch),
+              $sampled(shadow_mismatch_i.pc_mismatch), $sampled(shadow_pc_i),
+              $sampled(pipe_vpc_i));
+
+  // The two switch controller copies agree (the top level's own compare).
+  a_no_switch_mismatch :
+  assert property (!switch_mismatch_i)
+  else $error("a_no_switch_mismatch: the switch controller copies differ");
+
+  // The checker's PC is the virtual PC in every cycle.
+  a_shadow_pc :
+  assert property (shadow_pc_i == pipe_vpc_i)
+  else $error("a_shadow_pc: checker pc %0d, vpc %0d", $sampled(shadow_pc_i),
+              $sampled(pipe_vpc_i));
+
+  a_rf_equal :
+  assert property (shadow_rf_i == pipe_rf_i)
+  else $error("a_rf_equal: checker and pipeline register files differ");
+
+  a_bank_equal :
+  assert property (shadow_bank_i == pipe_bank_i)
+  else $error("a_bank_equal: checker bank %0d, pipeline bank %0d", $sampled(shadow_bank_i),
+              $sampled(pipe_bank_i));
+
+  // ---------------------------------------------------------------------------
+  // The store under a valid slot still holds its fetched word, so the level
+  // invariants on carried words are those on the store's contents
+  // ---------------------------------------------------------------------------
+  a_p3_word_in_store :
+  assert property (p3_valid_i |-> fetched_p3_q.word == store_word(fetched_p3_q.pc))
+  else $error("a_p3_word_in_store: word at pc %0d changed under P3", $sampled(fetched_p3_q.pc));
+
+  a_p2_word_in_store :
+  assert property (p2_valid_i |-> fetched_p2_q.word == store_word(fetched_p2_q.pc))
+  else $error("a_p2_word_in_store: word at pc %0d changed under P2", $sampled(fetched_p2_q.pc));
+
+  a_rt_word_in_store :
+  assert property (rt_valid_i |-> fetched_rt_q.word == store_word(fetched_rt_q.pc))
+  else $error("a_rt_word_in_store: word at pc %0d changed under RT", $sampled(fetched_rt_q.pc));
+  // verilog_format: on
+
+  // ---------------------------------------------------------------------------
+  // Evaluation counts
+  // ---------------------------------------------------------------------------
+  // Simulation-only counters start from zero at time zero.
+  /* verilator lint_off PROCASSINIT */
+  int unsigned checked_cycles = 0;
+  int unsigned checked_retirements = 0;
+  int unsigned checked_in_flight = 0;
+  int unsigned disabled_cycles = 0;
+  /* verilator lint_on PROCASSINIT */
+
+  // Out of reset since the edge before: gates the counters without using the
+  // asynchronous reset as data (the first cycle after a reset is not counted).
+  logic counting_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counting_q <= 1'b0;
+    end else begin
+      counting_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (counting_q && !upset_expected) begin
+      checked_cycles <= checked_cycles + 1;
+      if (retire_valid_i) checked_retirements <= checked_retirements + 1;
+      if (p3_valid_i || p2_valid_i || rt_valid_i) checked_in_flight <= checked_in_flight + 1;
+    end
+    if (counting_q && upset_expected) disabled_cycles <= disabled_cycles + 1;
+  end
+
+  final begin
+    $display(
+        "COVER sva %m: %0d cycles checked, %0d retirements compared, %0d with slots in flight, %0d cycles off for an expected upset",
+        checked_cycles, checked_retirements, checked_in_flight, disabled_cycles);
+    if (checked_retirements == 0) begin
+      $display("TEST FAILED: sva %m: no retirement was compared");
+    end
+  end
+
+endmodule
