@@ -59,9 +59,6 @@ module ec_out_ports #(
   assign out_o = voted;
 
 `ifndef SYNTHESIS
-  logic copies_agree;
-  assign copies_agree = (copy_q[0] == copy_q[1]) && (copy_q[1] == copy_q[2]);
-
   // verilog_format: off
   // The cycle after safe_i the pins show SAFE_OUT.
   a_safe_reaches_pins :
@@ -84,11 +81,16 @@ module ec_out_ports #(
     else $error("ec_out_ports: out_o[%0d] moved without a write", k);
   end
 
-  // Copies that disagree (an upset) agree again one cycle later.
-  a_copies_repaired :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !copies_agree |=> copies_agree)
-  else $error("ec_out_ports: vote copies not repaired within one cycle");
+  // A copy bit that differs from the vote (an upset) is repaired at the
+  // next edge: no bit of a copy differs from the vote at two edges in a
+  // row. Checked per bit, so a second upset elsewhere in the next cycle
+  // is not mistaken for a missing repair.
+  for (genvar c = 0; c < NUM_COPIES; c++) begin : gen_copy_check
+    a_copy_repaired :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (copy_q[c] != voted) |=> ((copy_q[c] ^ voted) & $past(copy_q[c] ^ voted)) == '0)
+    else $error("ec_out_ports: copy %0d not repaired within one cycle", c);
+  end
   // verilog_format: on
 
   // Reset holds the pins safe at every edge it covers.
