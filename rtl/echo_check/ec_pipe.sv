@@ -155,6 +155,7 @@ module ec_pipe #(
   assign retire_o.valid      = rt_q.valid && !squash;
   assign retire_o.wa         = rt_q.wa;
   assign retire_o.wd         = rt_q.wd;
+  assign retire_o.zero       = rt_q.zero;
   assign retire_o.in_operand = rt_q.in_operand;
 
   assign rf_we               = retire_o.valid && ec_pkg::is_writable(rt_q.wa);

@@ -111,7 +111,7 @@ package ec_pkg;
   typedef struct packed {
     logic switch_mismatch;  // the two switch controller copies differ
     logic pc_mismatch;      // checker PC differs from the virtual PC
-    logic wd_mismatch;      // retired write data differs
+    logic wd_mismatch;      // retired write data or its zero flag differs
     logic wa_mismatch;      // retired write address differs
   } fault_cause_t;
 
@@ -132,6 +132,7 @@ package ec_pkg;
     logic  valid;       // RT holds a valid slot and BR does not squash it
     addr_t wa;          // write address of the slot
     data_t wd;          // write data (the ALU result) of the slot
+    logic  zero;        // the zero flag the slot carried, which BR acts on
     data_t in_operand;  // input sample value the slot read in EX
   } retire_t;
 

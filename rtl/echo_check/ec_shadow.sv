@@ -1,6 +1,6 @@
 // echo-check checker: the unpipelined specification machine (sy-S). It runs
 // each retirement of the pipeline on its own PC, bank select, register file
-// and ALU, compares write address, write data and PC, and only a checked
+// and ALU, compares write address, data, zero flag and PC; only a checked
 // retirement may write an output port.
 module ec_shadow #(
     parameter ec_pkg::ec_cfg_t CFG = ec_pkg::EC_CFG_DEFAULT
@@ -38,6 +38,8 @@ module ec_shadow #(
   ec_pkg::data_t                                                   result;
   logic                                                            result_zero;
   ec_pkg::fault_cause_t                                            mismatch;
+  logic                                                            data_differs;
+  logic                                                            zero_differs;
   logic                                                            agree;
 
   // ---------------------------------------------------------------------------
@@ -64,10 +66,16 @@ module ec_shadow #(
   // so the compare there guards nothing, and a checker left behind by an
   // earlier fault would otherwise block the clearing switch meant to end it.
   // ---------------------------------------------------------------------------
+  // The zero flag travels beside the data and decides the branch; an upset
+  // in it alone would change only when later results appear (a zero-result
+  // branch to pc + 1), so it is compared with the data.
+  assign data_differs = result != retire_i.wd;
+  assign zero_differs = result_zero != retire_i.zero;
+
   always_comb begin
     mismatch                 = '0;
     mismatch.wa_mismatch     = retire_i.valid && (instr.wa != retire_i.wa);
-    mismatch.wd_mismatch     = retire_i.valid && (result != retire_i.wd);
+    mismatch.wd_mismatch     = retire_i.valid && (data_differs || zero_differs);
     mismatch.pc_mismatch     = !load_i && (pc_q != vpc_i);
     mismatch.switch_mismatch = 1'b0;
   end

@@ -240,6 +240,7 @@ module ec_pipe_sva (
 
   a_retire_fields :
   assert property (retire_i.valid |-> retire_i.wa == rt_i.wa && retire_i.wd == rt_i.wd
+                                      && retire_i.zero == rt_i.zero
                                       && retire_i.in_operand == rt_i.in_operand)
   else $error("a_retire_fields: retire slot fields differ from RT");
 

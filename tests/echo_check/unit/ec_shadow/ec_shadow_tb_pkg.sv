@@ -11,9 +11,10 @@ package ec_shadow_tb_pkg;
     INJ_WD    = 1,
     INJ_DROP  = 2,
     INJ_EXTRA = 3,
-    INJ_PC    = 4
+    INJ_PC    = 4,
+    INJ_ZERO  = 5
   } inject_kind_e;
-  localparam int unsigned NUM_KINDS = 5;
+  localparam int unsigned NUM_KINDS = 6;
 
   function automatic string kind_name(int unsigned kind);
     case (kind)
@@ -21,6 +22,7 @@ package ec_shadow_tb_pkg;
       INJ_WD: return "write-data";
       INJ_DROP: return "dropped-retirement";
       INJ_EXTRA: return "extra-retirement";
+      INJ_ZERO: return "zero-flag";
       default: return "vpc-corruption";
     endcase
   endfunction
@@ -32,6 +34,11 @@ package ec_shadow_tb_pkg;
 
   function automatic bit addr_is_out(bit [4:0] addr);
     return addr >= 5'd24;
+  endfunction
+
+  // The zero flag a correct slot carries: its result is zero, so it branches.
+  function automatic bit spec_zero(bit [15:0] result);
+    return result == 16'd0;
   endfunction
 
   function automatic int unsigned file_index(bit [4:0] addr);
@@ -104,7 +111,7 @@ package ec_shadow_tb_pkg;
       imm = word[11:0];
       operand = addr_is_in(ra) ? in_operand : regs[file_index(ra)];
       result = spec_alu(func, operand, imm);
-      next_pc = (result == 16'd0) ? target : pc + 6'd1;
+      next_pc = spec_zero(result) ? target : pc + 6'd1;
     endfunction
 
     function void commit(bit [4:0] wa, bit [15:0] result, bit [5:0] next_pc);

@@ -1,8 +1,8 @@
 // Unit bench of ec_shadow: correct retirement streams from an independent
 // model of the unpipelined machine, single corruptions (write address, write
-// data, dropped or extra retirement, virtual PC) whose cause bits and cycle
-// are predicted by a model of the checker's compare rules, and directed load
-// cycles with a PC difference, where the PC compare does not count.
+// data, zero flag, dropped or extra retirement, virtual PC) whose cause bits
+// and cycle are predicted by a model of the checker's compare rules, and
+// directed load cycles with a PC difference, where the PC compare does not count.
 module tb_ec_shadow;
   // A distinctive safe value per port, so a wrong index or a missed clear shows.
   localparam ec_pkg::ec_cfg_t TB_CFG = '{
@@ -15,6 +15,7 @@ module tb_ec_shadow;
     logic        retire_valid;
     logic [4:0]  wa;
     logic [15:0] wd;
+    logic        zero;
     logic [15:0] in_operand;
     logic [5:0]  vpc;
     logic        load;
@@ -93,11 +94,16 @@ module tb_ec_shadow;
   int unsigned inj_latency_max[ec_shadow_tb_pkg::NUM_KINDS];
   int unsigned inj_cause[ec_shadow_tb_pkg::NUM_KINDS][16];
   int unsigned extra_variant[4];
+  // Zero-flag injections: flag raised on a non-zero result, flag dropped on a
+  // zero result, and either on a slot whose target is pc + 1, where only the
+  // timing of later retirements would show it.
+  int unsigned zero_raised, zero_dropped, zero_next_target;
 
   // Last retired slot, for stale repeats and fall-through slots.
   bit last_valid;
   bit [4:0] last_wa;
   bit [15:0] last_wd;
+  bit last_zero;
   bit last_taken;
   bit [5:0] last_pc;
 
@@ -151,11 +157,12 @@ module tb_ec_shadow;
     bit [ 4:0] chk_wa;
     bit [15:0] chk_result;
     bit [ 5:0] chk_next_pc;
-    bit pc_differs, exp_pc, exp_wa, exp_wd, agree, exp_we;
+    bit chk_zero, pc_differs, exp_pc, exp_wa, exp_wd, agree, exp_we;
 
     retire.valid = stim.retire_valid;
     retire.wa = stim.wa;
     retire.wd = stim.wd;
+    retire.zero = stim.zero;
     retire.in_operand = stim.in_operand;
     vpc = stim.vpc;
     load = stim.load;
@@ -169,12 +176,15 @@ module tb_ec_shadow;
     end
     word = store_mem[chk_machine.bank][chk_machine.pc];
     chk_machine.execute(word, stim.in_operand, chk_wa, chk_result, chk_next_pc);
+    chk_zero = ec_shadow_tb_pkg::spec_zero(chk_result);
     pc_differs = chk_machine.pc_known && (chk_machine.pc != stim.vpc);
     // Both PCs are overwritten at a load edge with the pipe empty, so the PC
     // compare does not count in a load cycle; write address and data do.
     exp_pc = pc_differs && !stim.load;
     exp_wa = stim.retire_valid && (chk_wa != stim.wa);
-    exp_wd = stim.retire_valid && (chk_result != stim.wd);
+    // The zero flag the slot carried is compared with the checker's own and
+    // counts as a write-data difference.
+    exp_wd = stim.retire_valid && ((chk_result != stim.wd) || (chk_zero != stim.zero));
     agree = stim.retire_valid && chk_machine.pc_known && !exp_pc && !exp_wa && !exp_wd;
     exp_we = agree && ec_shadow_tb_pkg::addr_is_out(chk_wa);
     predicted = {1'b0, exp_pc, exp_wd, exp_wa};
@@ -219,6 +229,8 @@ module tb_ec_shadow;
     stim = '0;
     stim.wa = 5'($urandom);
     stim.wd = 16'($urandom);
+    // Any flag: the slot is not valid, so nothing of it may be compared.
+    stim.zero = 1'($urandom);
     stim.in_operand = 16'($urandom);
     stim.vpc = ref_machine.pc_known ? ref_machine.pc : 6'($urandom);
     return stim;
@@ -247,6 +259,7 @@ module tb_ec_shadow;
     last_valid = 1'b1;
     last_wa = wa;
     last_wd = wd;
+    last_zero = ec_shadow_tb_pkg::spec_zero(wd);
     last_taken = (wd == 16'd0);
     last_pc = ref_machine.pc;
     ref_machine.commit(wa, wd, next_pc);
@@ -276,6 +289,7 @@ module tb_ec_shadow;
       stim.retire_valid = 1'b1;
       stim.wa = wa;
       stim.wd = wd;
+      stim.zero = ec_shadow_tb_pkg::spec_zero(wd);
       stim.in_operand = in_operand;
       retire_reference(wa, wd, next_pc);
       pick_gap();
@@ -336,6 +350,7 @@ module tb_ec_shadow;
     retire.valid = 1'b0;
     retire.wa = stim.wa;
     retire.wd = stim.wd;
+    retire.zero = stim.zero;
     retire.in_operand = stim.in_operand;
     load = 1'b0;
     clear = 1'b0;
@@ -408,6 +423,7 @@ module tb_ec_shadow;
       next_slot(wa, wd, in_operand, next_pc);
       stim.wa = wa;
       stim.wd = wd;
+      stim.zero = ec_shadow_tb_pkg::spec_zero(wd);
       stim.in_operand = in_operand;
       retire_reference(wa, wd, next_pc);
       apply_cycle(stim, predicted);
@@ -463,6 +479,7 @@ module tb_ec_shadow;
     stim.retire_valid = 1'b1;
     stim.wa = wa;
     stim.wd = wd;
+    stim.zero = ec_shadow_tb_pkg::spec_zero(wd);
     stim.in_operand = in_operand;
     case (variant)
       0: begin
@@ -514,14 +531,31 @@ module tb_ec_shadow;
         stim.retire_valid = 1'b1;
         stim.wa = wa;
         stim.wd = wd;
+        stim.zero = ec_shadow_tb_pkg::spec_zero(wd);
         stim.in_operand = in_operand;
         if (kind == ec_shadow_tb_pkg::INJ_WA) begin
           stim.wa = wa ^ 5'($urandom_range(1, 31));
           expected_first = 4'b0001;
         end else begin
+          // An upset in the data alone: the flag stays the correct result's.
           stim.wd = wd ^ 16'($urandom_range(1, 65535));
           expected_first = 4'b0010;
         end
+        retire_reference(wa, wd, next_pc);
+      end
+      ec_shadow_tb_pkg::INJ_ZERO: begin
+        // A correct slot whose zero flag alone is flipped.
+        next_slot(wa, wd, in_operand, next_pc);
+        stim.retire_valid = 1'b1;
+        stim.wa = wa;
+        stim.wd = wd;
+        stim.zero = !ec_shadow_tb_pkg::spec_zero(wd);
+        stim.in_operand = in_operand;
+        if (stim.zero) zero_raised++;
+        else zero_dropped++;
+        if (store_mem[ref_machine.bank][ref_machine.pc][31:26] == ref_machine.pc + 6'd1)
+          zero_next_target++;
+        expected_first = 4'b0010;
         retire_reference(wa, wd, next_pc);
       end
       ec_shadow_tb_pkg::INJ_DROP: begin
@@ -529,6 +563,7 @@ module tb_ec_shadow;
         next_slot(wa, wd, in_operand, next_pc);
         stim.wa = wa;
         stim.wd = wd;
+        stim.zero = ec_shadow_tb_pkg::spec_zero(wd);
         stim.in_operand = in_operand;
         dropped_pc = ref_machine.pc;
         retire_reference(wa, wd, next_pc);
@@ -546,17 +581,20 @@ module tb_ec_shadow;
             next_slot(wa, wd, in_operand, next_pc);
             stim.wa = wa;
             stim.wd = wd;
+            stim.zero = ec_shadow_tb_pkg::spec_zero(wd);
             stim.in_operand = in_operand;
           end
           1: begin  // the last retired slot again
-            stim.wa = last_wa;
-            stim.wd = last_wd;
+            stim.wa   = last_wa;
+            stim.wd   = last_wd;
+            stim.zero = last_zero;
           end
           2: begin  // the fall-through slot a taken branch should have squashed
             ref_machine.execute(store_mem[ref_machine.bank][last_pc+6'd1], stim.in_operand, wa, wd,
                                 next_pc);
-            stim.wa = wa;
-            stim.wd = wd;
+            stim.wa   = wa;
+            stim.wd   = wd;
+            stim.zero = ec_shadow_tb_pkg::spec_zero(wd);
           end
           default: begin
             stim.wa = gen.pick_addr(50, 18);
@@ -570,6 +608,7 @@ module tb_ec_shadow;
           stim.retire_valid = 1'b1;
           stim.wa = wa;
           stim.wd = wd;
+          stim.zero = ec_shadow_tb_pkg::spec_zero(wd);
           stim.in_operand = in_operand;
           retire_reference(wa, wd, next_pc);
         end
@@ -630,7 +669,7 @@ module tb_ec_shadow;
 
   initial begin
     int unsigned seed, cycles, injections, kind, load_cases;
-    bit [4:0] kind_mask;
+    bit [ec_shadow_tb_pkg::NUM_KINDS-1:0] kind_mask;
     string mode, kinds;
     bit [3:0] predicted;
 
@@ -646,12 +685,13 @@ module tb_ec_shadow;
     watchdog_limit += load_cases * 40;
 
     case (kinds)
-      "wa": kind_mask = 5'b00001;
-      "wd": kind_mask = 5'b00010;
-      "drop": kind_mask = 5'b00100;
-      "extra": kind_mask = 5'b01000;
-      "pc": kind_mask = 5'b10000;
-      default: kind_mask = 5'b11111;
+      "wa": kind_mask = 6'b000001;
+      "wd": kind_mask = 6'b000010;
+      "drop": kind_mask = 6'b000100;
+      "extra": kind_mask = 6'b001000;
+      "pc": kind_mask = 6'b010000;
+      "zero": kind_mask = 6'b100000;
+      default: kind_mask = 6'b111111;
     endcase
 
     for (int k = 0; k < 8; k++) safe_values[k] = TB_CFG.safe_out[k];
@@ -739,6 +779,13 @@ module tb_ec_shadow;
     if (mode == "inject") begin
       $display("COVER extra-retirement variants: next %0d, stale %0d, fall-through %0d, random %0d",
                extra_variant[0], extra_variant[1], extra_variant[2], extra_variant[3]);
+      if (kind_mask[ec_shadow_tb_pkg::INJ_ZERO]) begin
+        $display(
+            "COVER zero-flag injections: flag raised on a non-zero result %0d, dropped on a zero result %0d, target pc + 1 %0d",
+            zero_raised, zero_dropped, zero_next_target);
+        if (zero_raised == 0 || zero_dropped == 0 || zero_next_target == 0)
+          report_error("cover: a zero-flag injection case was never reached");
+      end
       for (int k = 0; k < int'(ec_shadow_tb_pkg::NUM_KINDS); k++) begin
         if (kind_mask[k]) begin
           $display(
