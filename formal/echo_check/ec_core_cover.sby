@@ -1,0 +1,25 @@
+# Reachability of the traces the proofs speak about, under the same
+# environment assumptions: every cover must be reached, which also shows
+# the assumptions are not contradictory up to that depth. The mismatch
+# assertion stays on: an assertion failing on a trace found fails the run.
+[options]
+mode cover
+depth 30
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DSYNTHESIS -DEC_FORMAL_COVER -DEC_FORMAL_MISMATCH ec_pkg.sv ec_alu.sv ec_regarray.sv ec_vpc.sv ec_prog_store.sv ec_pipe.sv ec_shadow.sv ec_core_formal.sv --top ec_core_formal
+prep -top ec_core_formal
+
+# Paths are from the repository root, where make formal runs sby.
+[files]
+rtl/echo_check/ec_pkg.sv
+rtl/echo_check/ec_alu.sv
+rtl/echo_check/ec_regarray.sv
+rtl/echo_check/ec_vpc.sv
+rtl/echo_check/ec_prog_store.sv
+rtl/echo_check/ec_pipe.sv
+rtl/echo_check/ec_shadow.sv
+formal/echo_check/ec_core_formal.sv

@@ -1,0 +1,24 @@
+# Restated virtual PC, slot part: each valid slot's fetch PC is pc minus the
+# valid slots from P3 down to it, and vpc is the PC of the next instruction
+# to retire; k-induction on the pipeline's control state alone.
+[options]
+mode prove
+depth 1
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DSYNTHESIS -DEC_FORMAL_SLOT_PC ec_pkg.sv ec_alu.sv ec_regarray.sv ec_vpc.sv ec_prog_store.sv ec_pipe.sv ec_shadow.sv ec_core_formal.sv --top ec_core_formal
+prep -top ec_core_formal
+
+# Paths are from the repository root, where make formal runs sby.
+[files]
+rtl/echo_check/ec_pkg.sv
+rtl/echo_check/ec_alu.sv
+rtl/echo_check/ec_regarray.sv
+rtl/echo_check/ec_vpc.sv
+rtl/echo_check/ec_prog_store.sv
+rtl/echo_check/ec_pipe.sv
+rtl/echo_check/ec_shadow.sv
+formal/echo_check/ec_core_formal.sv

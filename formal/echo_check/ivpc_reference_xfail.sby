@@ -1,0 +1,24 @@
+# The reference's ivpc against the checker's PC: expected to fail. A drain
+# bubble ahead of valid slots breaks the reference's assumption that empty
+# slots only follow a taken branch; the solver must find that trace.
+[options]
+mode bmc
+depth 14
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DSYNTHESIS -DEC_FORMAL_IVPC_REFERENCE ec_pkg.sv ec_alu.sv ec_regarray.sv ec_vpc.sv ec_prog_store.sv ec_pipe.sv ec_shadow.sv ec_core_formal.sv --top ec_core_formal
+prep -top ec_core_formal
+
+# Paths are from the repository root, where make formal runs sby.
+[files]
+rtl/echo_check/ec_pkg.sv
+rtl/echo_check/ec_alu.sv
+rtl/echo_check/ec_regarray.sv
+rtl/echo_check/ec_vpc.sv
+rtl/echo_check/ec_prog_store.sv
+rtl/echo_check/ec_pipe.sv
+rtl/echo_check/ec_shadow.sv
+formal/echo_check/ec_core_formal.sv
