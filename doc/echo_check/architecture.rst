@@ -250,23 +250,43 @@ The reference's ivpc::
         : wa1 is no-address   ? pc - 2
         :                       pc - 3
 
-It assumes that a no-address slot only ever follows a taken branch, so
-that every squashed slot is younger than every valid one and the first
-empty level tells how many valid slots are in flight. Drain bubbles
-break that assumption. After one stopped fetch, P3 holds a bubble while
-P2 and RT are valid; ivpc gives pc where the true value is pc - 2:
+It assumes that a no-address slot only ever follows a taken branch. A
+redirect empties every level and new valid slots enter above the empty
+ones, so an empty level has only empty levels below it, and the first
+empty level from P3 down tells how many valid slots are in flight. Drain
+bubbles break that assumption: a stopped fetch puts an empty slot above
+valid ones. With a bubble in P3 and a valid slot in P2, ivpc gives pc
+where the next instruction to retire is at pc - 1 (pc - 2 when RT is
+valid as well).
 
-=========== ===== ====== ====== ====== ====== ===== ========
-cycle       fetch EX pc  P3     P2     RT     ivpc  true vpc
-=========== ===== ====== ====== ====== ====== ===== ========
-c           run   0 (I0) .      .      .      0     0
-c+1         run   1 (I1) I0     .      .      0     0
-c+2         stop  2      I1     I0     .      0     0
-c+3         run   2 (I2) -      I1     I0     **2** 0
-=========== ===== ====== ====== ====== ====== ===== ========
+The trace below is the counterexample that ``make formal`` finds for
+``ivpc_reference_xfail`` (bounded check, depth 14): the reference's ivpc
+differs from the checker's PC at step 8. Step 0 is in reset; 1 marks a
+valid slot; "true vpc" is the restated function below, which
+``ec_vpc_slots`` proves is the PC of the next instruction to retire.
 
-(Example with no branch taken. The formal check ``ivpc_reference`` finds
-such a trace by itself; see Verification.)
+==== ===== ======== == == == == ======== ===== ======== =========
+step fetch load     pc P3 P2 RT BR taken ivpc  true vpc shadow PC
+==== ===== ======== == == == == ======== ===== ======== =========
+0    stop           0  0  0  0  0        0     0        0
+1    stop           0  0  0  0  0        0     0        0
+2    stop           0  0  0  0  0        0     0        0
+3    stop           0  0  0  0  0        0     0        0
+4    stop           0  0  0  0  0        0     0        0
+5    stop  entry 63 0  0  0  0  0        0     0        0
+6    run            63 0  0  0  0        63    63       63
+7    stop           0  1  0  0  0        63    63       63
+8    stop           0  0  1  0  0        **0** 63       63
+==== ===== ======== == == == == ======== ===== ======== =========
+
+Steps 1 to 5 are the halt and drain that a load needs. In step 6 the
+engine fetches the word at 63 and pc wraps to 0. In step 7 fetch stops:
+that slot moves to P3 and EX becomes a bubble. In step 8 the bubble is in
+P3 above the valid slot in P2; ivpc reads the empty P3 as "nothing in
+flight" and gives pc = 0, while the slot at 63 has yet to retire. The
+proof ``ivpc_no_bubble`` shows that the bubble is the cause: with fetch
+never stopped after the start, ivpc equals the checker's PC in every
+cycle.
 
 The restated function::
 
@@ -290,15 +310,19 @@ the store at (its bank, its PC).
 In every cycle in which the pipeline retires (RT valid and not squashed)
 it executes one instruction: operand from its own register file, or the
 retire slot's in-operand for an IN address; result; write address; next
-PC. It compares its write address and data with the retire slot's. In
-every cycle, retiring or not, it compares its PC with vpc.
+PC. It compares its write address and data with the retire slot's, and
+its own zero flag with the one the slot carried: the flag decides the
+branch, and an upset in it alone, on a slot whose target is pc + 1, would
+change only the cycles in which later results appear. In
+every cycle, retiring or not, it compares its PC with vpc, except in a
+load cycle, where both PCs are overwritten (see Fault handling).
 
 When all three agree it writes its own result into its own file, steps
 its PC, and, for an OUT address, raises the checked-write strobe that
 loads the output port. On any mismatch it neither writes nor steps, and
 the mismatch causes go to the fault controller. It takes nothing from the
-pipeline except the retire slot's valid bit, write address and data (to
-compare), the in-operand (to execute) and vpc (to compare). It loads PC
+pipeline except the retire slot's valid bit, write address, data and
+zero flag (to compare), the in-operand (to execute) and vpc (to compare). It loads PC
 and bank, and clears its register file, in the same cycle as the
 pipeline.
 
@@ -365,7 +389,10 @@ cycle  state             action
 
 Ack stays high until valid is sampled low; a new request needs valid low
 first. Fields that change after capture are ignored. If valid falls before
-ack, the switch still completes and ack is high for exactly one cycle. The
+ack, the switch still completes and ack is high for exactly one cycle,
+even if valid has risen again by then (that is a new request, captured
+after the ack; the controller records the release in a ``released``
+flag, part of the compared state). The
 latency is fixed at six, whatever the pipe holds. A branch resolving in
 cycles 0 to 4 is overridden by the load. The first request after reset
 starts the engine.
@@ -390,7 +417,10 @@ cycle on.
 
 Only reset, or a switch with clear set (at its load cycle), clears the
 fault; fault flop A is cleared by copy A's clearing load, flop B by copy
-B's. A mismatch in the same cycle as the clearing load wins. A switch
+B's. A mismatch in the same cycle as the clearing load wins; the PC
+compare is not counted in a load cycle (both PCs are overwritten at that
+edge with the pipe empty), so a checker whose PC was left behind by the
+fault it reported does not block the clearing switch. A switch
 without clear completes and acknowledges but leaves the fault and the
 fetch stop in place. Reset drives ``out_o`` to SAFE_OUT asynchronously
 through the output flops' asynchronous reset.

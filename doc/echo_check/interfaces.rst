@@ -88,7 +88,7 @@ field            bit  cause
 ================ ==== ================================================
 switch_mismatch  3    the two switch controller copies differ
 pc_mismatch      2    the checker's PC differs from the virtual PC
-wd_mismatch      1    retired write data differs
+wd_mismatch      1    retired write data or its zero flag differs
 wa_mismatch      0    retired write address differs
 ================ ==== ================================================
 
@@ -239,14 +239,15 @@ ra         16:12  addr_t       read address
 imm        11:0   imm_t        immediate
 ========== ====== ============ ==========================
 
-``retire_t``, 38 bits, the retire slot from the pipeline to the checker:
+``retire_t``, 39 bits, the retire slot from the pipeline to the checker:
 
 ========== ====== ======= ==================================================
 field      bits   type    meaning
 ========== ====== ======= ==================================================
-valid      37     logic   RT holds a valid slot and BR does not squash it
-wa         36:32  addr_t  write address of the slot
-wd         31:16  data_t  write data (the ALU result) of the slot
+valid      38     logic   RT holds a valid slot and BR does not squash it
+wa         37:33  addr_t  write address of the slot
+wd         32:17  data_t  write data (the ALU result) of the slot
+zero       16     logic   the zero flag the slot carried (BR acts on it)
 in_operand 15:0   data_t  input sample value the slot read in EX
 ========== ====== ======= ==================================================
 
@@ -429,7 +430,9 @@ Register names fixed for the formal harness and the benches (hierarchical
 references): ``pc_q``, ``bank_q``; slot registers ``p3_q``, ``p2_q``,
 ``rt_q`` (``ec_pkg::pipe_slot_t``); ``br_taken_q``, ``br_target_q``;
 register file ``u_rf`` (ec_regarray, array ``mem_q``). All reset to zero,
-except the register file (``rf_reset_values(CFG)``).
+except the register file (``rf_reset_values(CFG)``). The EX stage's
+combinational values ``ex_instr``, ``ex_operand``, ``ex_result`` and
+``ex_zero`` are read by the proof harness for the EX-level invariant.
 
 ec_shadow
 ---------
