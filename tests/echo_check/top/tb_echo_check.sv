@@ -1,0 +1,904 @@
+// Top-level bench of echo_check: the random run and the directed corner
+// cases, selected by +test=, all checked cycle by cycle against the bench's
+// reference model, with hand-computed values in the directed cases, the
+// deliberate-upset window of the fault test and a store contents check.
+module tb_echo_check;
+
+  typedef ec_top_pkg::instr_t instr_t;
+  typedef ec_top_pkg::data_t data_t;
+
+  localparam int F_ADD = int'(ec_pkg::ALU_ADD);
+  localparam int F_AND = int'(ec_pkg::ALU_AND);
+  localparam int F_LDI = int'(ec_pkg::ALU_LDI);
+
+  // Filler word: R15 = 1, never zero, so it falls through.
+  localparam instr_t FILLER = {6'd0, 4'(F_LDI), 5'd15, 5'd0, 12'd1};
+
+  ec_top_if tif ();
+
+  echo_check #(
+      .CFG(ec_top_pkg::TB_CFG)
+  ) dut (
+      .clk_i        (tif.clk),
+      .rst_ni       (tif.rst_ni),
+      .prog_req_i   (tif.prog_req),
+      .prog_err_o   (tif.prog_err),
+      .cfg_req_i    (tif.cfg_req),
+      .cfg_ack_o    (tif.cfg_ack),
+      .in_i         (tif.in_vec),
+      .out_o        (tif.out_vec),
+      .fault_o      (tif.fault),
+      .fault_cause_o(tif.fault_cause)
+  );
+
+  // The retire slot is internal: the monitor reads the pipeline's retire
+  // output through the hierarchy.
+  assign tif.retire = dut.u_pipe.retire_o;
+
+  initial begin
+    tif.clk = 1'b0;
+    forever #5 tif.clk = ~tif.clk;
+  end
+
+  // Cycle watchdog independent of the bench loop (a hung wait also fails).
+  longint unsigned watchdog_cycles;
+  longint unsigned watchdog_max;
+  initial watchdog_cycles = 0;
+  always @(posedge tif.clk) begin
+    watchdog_cycles <= watchdog_cycles + 1;
+    if (watchdog_cycles > watchdog_max) begin
+      $display("TEST FAILED watchdog: %0d clock cycles", watchdog_cycles);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Power-up window only: from random initial state the synchronized reset
+  // may already start low, so the first falling edge of the raw reset gives
+  // no edge on it and the asynchronously reset flops keep their random
+  // values until the first clock edge applies the reset. The RTL's
+  // assertions would judge that random state at the first edge, so they
+  // start just after it and stay on for the rest of the run.
+  initial begin
+    $assertoff(0, dut);
+    @(posedge tif.clk);
+    #1;
+    $asserton(0, dut);
+  end
+
+  ec_top_pkg::ec_env env;
+
+  function automatic instr_t op(int target, int func, int wa, int ra, ec_pkg::imm_t imm);
+    return ec_top_pkg::asm_word(target, func, wa, ra, int'(imm));
+  endfunction
+
+  function automatic int in_a(int k);
+    return ec_top_pkg::in_addr(k);
+  endfunction
+
+  function automatic int out_a(int k);
+    return ec_top_pkg::out_addr(k);
+  endfunction
+
+  function automatic data_t safe(int k);
+    return ec_top_pkg::TB_SAFE_OUT[k];
+  endfunction
+
+  task automatic fill(output instr_t prog[ec_top_pkg::PROG_WORDS]);
+    foreach (prog[i]) prog[i] = FILLER;
+  endtask
+
+  // Tick until cond_fn-like condition expressed by the caller loop; helpers.
+  task automatic expect_pin(int k, data_t value, string what);
+    env.sb.checks++;
+    if (tif.out_vec[k] !== value)
+      env.sb.error($sformatf("%s: out_o[%0d] = %h, hand value %h", what, k, tif.out_vec[k], value));
+  endtask
+
+  // Raise a request in the coming cycle (cycle 0) and return its cycle.
+  task automatic raise_request(bit bank, int entry, bit clear, output longint cycle0);
+    env.stim.cfg_req = '{valid: 1'b1, bank: bank, entry_pc: 6'(entry), clear: clear};
+    cycle0 = env.cyc;
+    env.tick();
+  endtask
+
+  // Hand rule: after a switch in cycle 0, the first retirement is in cycle 9.
+  task automatic expect_first_retire(longint cycle0, int pc, string what);
+    ec_top_pkg::retire_log_t entry;
+    env.sb.checks++;
+    env.sb.checks++;
+    if (env.sb.retirements_since(cycle0 + 4) == 0) begin
+      env.sb.error($sformatf("%s: nothing retired after the switch of cycle %0d", what, cycle0));
+    end else begin
+      foreach (env.sb.ret_log[i]) begin
+        if (env.sb.ret_log[i].cycle >= cycle0 + 4) begin
+          entry = env.sb.ret_log[i];
+          break;
+        end
+      end
+      if (entry.cycle != cycle0 + 9 || entry.pc != pc)
+        env.sb.error($sformatf(
+                     "%s: first retirement pc %0d in switch cycle %0d, hand value pc %0d cycle 9",
+                     what,
+                     entry.pc,
+                     entry.cycle - cycle0,
+                     pc
+                     ));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // A zero-result branch to itself, looping, then switched away
+  // --------------------------------------------------------------------------
+  task automatic test_branch_self();
+    instr_t p0[ec_top_pkg::PROG_WORDS];
+    instr_t p1[ec_top_pkg::PROG_WORDS];
+    longint t0;
+    longint c0;
+    longint last;
+    int loops;
+    fill(p0);
+    fill(p1);
+    p0[0] = op(0, F_LDI, 1, 0, 12'h123);
+    p0[1] = op(0, F_ADD, out_a(0), 1, 1);
+    p0[2] = op(2, F_LDI, 2, 0, 0);  // R2 = 0: zero, branch to itself
+    p1[0] = op(0, F_ADD, out_a(1), 1, 2);  // R1 kept by a switch without clear
+    p1[1] = op(0, F_ADD, out_a(2), 2, 5);
+    p1[2] = op(2, F_AND, 3, 1, 0);  // zero again: a second self-loop
+    env.load_bank(1'b0, p0);
+    env.load_bank(1'b1, p1);
+    for (int phase = 0; phase < 5; phase++) begin
+      t0 = env.cyc;
+      env.switch_to(1'b0, 0, 1'b1);
+      env.run_cycles(40 + phase);
+      env.sb.expect_retired(1, out_a(0), 16'h0124, t0, "branch_self OUT0");
+      expect_pin(0, 16'h0124, "branch_self OUT0");
+      // Every turn of the self-loop retires five cycles after the last.
+      loops = 0;
+      last  = -1;
+      foreach (env.sb.ret_log[i]) begin
+        if (env.sb.ret_log[i].cycle > t0 && env.sb.ret_log[i].pc == 2) begin
+          env.sb.checks++;
+          if (last >= 0 && env.sb.ret_log[i].cycle != last + 5)
+            env.sb.error($sformatf(
+                         "self-loop turn at cycle %0d, previous %0d: hand spacing 5",
+                         env.sb.ret_log[i].cycle,
+                         last
+                         ));
+          last = env.sb.ret_log[i].cycle;
+          loops++;
+        end
+      end
+      env.sb.expect_true(loops >= 5, $sformatf(
+                         "self-loop turned %0d times, expected at least 5", loops));
+      raise_request(1'b1, 0, 1'b0, c0);
+      while (env.model.sw_state != ec_top_pkg::ST_ACK) env.tick();
+      env.stim.cfg_req.valid = 1'b0;
+      env.run_cycles(30);
+      expect_first_retire(c0, 0, "branch_self switch away");
+      env.sb.expect_retired(0, out_a(1), 16'h0125, c0, "branch_self OUT1 after switch");
+      env.sb.expect_retired(1, out_a(2), 16'h0005, c0, "branch_self OUT2 after switch");
+      expect_pin(1, 16'h0125, "branch_self OUT1");
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // OUT writes in the four squashed slots never reach out_o
+  // --------------------------------------------------------------------------
+  task automatic test_squash_out();
+    instr_t p0 [ec_top_pkg::PROG_WORDS];
+    longint t0;
+    fill(p0);
+    p0[0]  = op(8, F_LDI, 0, 0, 0);  // zero: taken to 8
+    p0[1]  = op(0, F_LDI, out_a(3), 0, 12'h111);  // squashed in RT
+    p0[2]  = op(0, F_LDI, out_a(3), 0, 12'h222);  // squashed in P2
+    p0[3]  = op(0, F_LDI, out_a(4), 0, 12'h333);  // squashed in P3
+    p0[4]  = op(0, F_LDI, out_a(5), 0, 12'h444);  // squashed in EX
+    p0[8]  = op(0, F_ADD, out_a(7), out_a(3), 1);  // OUT3 still holds SAFE_OUT[3]
+    p0[9]  = op(0, F_LDI, 1, 0, 7);
+    p0[10] = op(0, F_LDI, 0, 0, 0);  // zero: back to 0
+    env.load_bank(1'b0, p0);
+    env.load_bank(1'b1, p0);
+    t0 = env.cyc;
+    env.switch_to(1'b0, 0, 1'b1);
+    for (int i = 0; i < 200; i++) begin
+      env.tick();
+      for (int k = 3; k <= 5; k++) expect_pin(k, safe(k), "squashed OUT write reached out_o");
+    end
+    env.sb.expect_retired(8, out_a(7), safe(3) + 16'h1, t0, "squash_out OUT7 = OUT3 + 1");
+    expect_pin(7, safe(3) + 16'h1, "squash_out OUT7");
+    foreach (env.sb.ret_log[i]) begin
+      if (env.sb.ret_log[i].cycle > t0) begin
+        env.sb.checks++;
+        if (env.sb.ret_log[i].pc >= 1 && env.sb.ret_log[i].pc <= 4)
+          env.sb.error(
+              $sformatf(
+              "squashed pc %0d retired in cycle %0d", env.sb.ret_log[i].pc, env.sb.ret_log[i].cycle
+              ));
+      end
+    end
+    env.sb.expect_true(env.cov.get("out_write_squashed_in_rt") > 0, "no OUT write squashed in RT");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // A switch requested in the cycle a branch resolves, and 1 to 4 cycles
+  // before it: the load overrides the branch
+  // --------------------------------------------------------------------------
+  task automatic test_switch_on_branch();
+    instr_t p0[ec_top_pkg::PROG_WORDS];
+    instr_t p1[ec_top_pkg::PROG_WORDS];
+    longint c0;
+    int waited;
+    int unsigned covered_before;
+    fill(p0);
+    fill(p1);
+    p0[0]  = op(0, F_LDI, 1, 0, 7);
+    p0[1]  = op(0, F_ADD, out_a(0), 1, 0);
+    p0[2]  = op(10, F_AND, 2, 1, 0);  // zero: taken to 10
+    p0[3]  = op(0, F_LDI, out_a(1), 0, 12'h0AA);
+    p0[4]  = op(0, F_LDI, out_a(2), 0, 12'h0BB);
+    p0[10] = op(0, F_ADD, out_a(3), 1, 1);
+    p0[11] = op(2, F_LDI, 3, 0, 0);  // zero: taken back to 2
+    p1[5]  = op(0, F_ADD, out_a(4), 1, 12'h010);
+    p1[6]  = op(6, F_LDI, 4, 0, 0);
+    env.load_bank(1'b0, p0);
+    env.load_bank(1'b1, p1);
+    for (int k = -1; k <= 4; k++) begin
+      for (int clr = 0; clr < 2; clr++) begin
+        env.switch_to(1'b0, 0, 1'b1);
+        env.run_cycles(20 + k + clr);
+        waited = 0;
+        while (waited < 40 && !(k < 0 ? env.model.br_taken_cycle == env.cyc - 1 : env.model.br_at(
+            env.cyc, k
+        ))) begin
+          env.tick();
+          waited++;
+        end
+        env.sb.expect_true(waited < 40, $sformatf("no branch found to align the switch (k %0d)", k
+                           ));
+        covered_before = env.cov.get("switch_during_branch_resolve");
+        raise_request(1'b1, 5, 1'(clr), c0);
+        while (env.model.sw_state != ec_top_pkg::ST_ACK) env.tick();
+        env.stim.cfg_req.valid = 1'b0;
+        env.run_cycles(20);
+        expect_first_retire(c0, 5, $sformatf("switch with branch in cycle %0d", k));
+        env.sb.expect_retired(5, out_a(4), (clr != 0) ? 16'h0010 : 16'h0017, c0, $sformatf(
+                              "switch with branch in cycle %0d, clear %0d", k, clr));
+        if (k >= 0)
+          env.sb.expect_true(env.cov.get("switch_during_branch_resolve") == covered_before + 1,
+                             $sformatf("branch in switch cycle %0d not seen by the bench", k));
+      end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // A read and a write of one register in the same cycle, and the bypass order
+  // --------------------------------------------------------------------------
+  task automatic test_same_cycle_rw();
+    instr_t p0 [ec_top_pkg::PROG_WORDS];
+    longint t0;
+    fill(p0);
+    p0[0]  = op(0, F_LDI, 3, 0, 12'h011);
+    p0[1]  = op(0, F_LDI, 4, 0, 12'h022);
+    p0[2]  = op(0, F_LDI, 5, 0, 12'h033);
+    p0[3]  = op(0, F_ADD, 6, 3, 12'h100);  // RT writes R3 in this cycle
+    p0[4]  = op(0, F_ADD, 7, 3, 12'h200);  // register file, written last cycle
+    p0[5]  = op(0, F_ADD, 3, 3, 1);  // reads and writes R3
+    p0[6]  = op(0, F_ADD, 3, 3, 1);  // distance one, chained
+    p0[7]  = op(0, F_ADD, 3, 3, 1);
+    p0[8]  = op(0, F_LDI, 8, 0, 12'h0A1);
+    p0[9]  = op(0, F_LDI, 8, 0, 12'h0A2);
+    p0[10] = op(0, F_LDI, 8, 0, 12'h0A3);
+    p0[11] = op(0, F_ADD, 9, 8, 0);  // three writers in flight: newest wins
+    p0[12] = op(0, F_LDI, 10, 0, 12'h0B1);
+    p0[13] = op(0, F_LDI, 11, 0, 12'h0C1);
+    p0[14] = op(0, F_ADD, 12, 10, 0);  // P2
+    p0[15] = op(0, F_LDI, out_a(2), 0, 12'h005);
+    p0[16] = op(0, F_LDI, 13, 0, 1);
+    p0[17] = op(0, F_LDI, 14, 0, 2);
+    p0[18] = op(0, F_ADD, out_a(3), out_a(2), 12'h030);  // OUT2 retiring now
+    p0[19] = op(0, F_ADD, 1, 8, 0);
+    p0[20] = op(20, F_LDI, 0, 0, 0);
+    env.load_bank(1'b0, p0);
+    env.load_bank(1'b1, p0);
+    for (int pass = 0; pass < 2; pass++) begin
+      t0 = env.cyc;
+      env.switch_to(1'(pass), 0, 1'(pass == 0));
+      env.run_cycles(40);
+      env.sb.expect_retired(3, 6, 16'h0111, t0, "RT bypass, same-cycle write");
+      env.sb.expect_retired(4, 7, 16'h0211, t0, "register file after write");
+      env.sb.expect_retired(5, 3, 16'h0012, t0, "read-modify-write R3");
+      env.sb.expect_retired(7, 3, 16'h0014, t0, "chained R3");
+      env.sb.expect_retired(11, 9, 16'h00A3, t0, "newest of three writers");
+      env.sb.expect_retired(14, 12, 16'h00B1, t0, "P2 bypass");
+      env.sb.expect_retired(18, out_a(3), 16'h0035, t0, "OUT read while it retires");
+      env.sb.expect_retired(19, 1, 16'h00A3, t0, "register file value");
+      expect_pin(2, 16'h0005, "OUT2");
+      expect_pin(3, 16'h0035, "OUT3");
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // A write to an IN address is discarded; a read of it sees the input sample
+  // --------------------------------------------------------------------------
+  function automatic data_t counter_input(int k, longint cycle);
+    return data_t'(16'h1000 * (k + 1)) + data_t'(cycle[11:0]) + 16'h1;
+  endfunction
+
+  task automatic test_in_write_read();
+    instr_t p0[ec_top_pkg::PROG_WORDS];
+    longint t0;
+    ec_top_pkg::retire_log_t entry;
+    fill(p0);
+    p0[0] = op(0, F_LDI, in_a(2), 0, 12'h077);  // discarded write
+    p0[1] = op(0, F_ADD, 1, in_a(2), 0);
+    p0[2] = op(0, F_ADD, 2, in_a(2), 0);
+    p0[3] = op(0, F_ADD, 3, in_a(2), 0);
+    p0[4] = op(0, F_ADD, 4, in_a(2), 0);
+    p0[5] = op(8, F_LDI, in_a(5), 0, 0);  // zero result to an IN address: still branches
+    p0[6] = op(0, F_LDI, out_a(0), 0, 12'h099);
+    p0[8] = op(0, F_ADD, out_a(1), in_a(5), 12'h010);
+    p0[9] = op(0, F_ADD, out_a(2), 1, 0);
+    p0[10] = op(10, F_LDI, 0, 0, 0);
+    env.in_mode = ec_top_pkg::IN_COUNTER;
+    env.load_bank(1'b0, p0);
+    env.load_bank(1'b1, p0);
+    t0 = env.cyc;
+    env.switch_to(1'b0, 0, 1'b1);
+    env.run_cycles(40);
+    env.sb.expect_retired(0, in_a(2), 16'h0077, t0, "write to IN2 retires with its result");
+    // Operand of an instruction fetched in cycle f is in_i of cycle f - 1.
+    for (int pc = 1; pc <= 4; pc++) begin
+      env.sb.checks++;
+      if (!env.sb.find_retire(pc, t0, entry)) begin
+        env.sb.error($sformatf("IN read at pc %0d never retired", pc));
+      end else if (entry.wd !== counter_input(2, entry.cycle - 4)) begin
+        env.sb.error($sformatf(
+                     "IN2 read at pc %0d: got %h, hand value %h (in_i of cycle %0d)",
+                     pc,
+                     entry.wd,
+                     counter_input(
+                         2, entry.cycle - 4
+                     ),
+                     entry.cycle - 4
+                     ));
+      end
+    end
+    env.sb.checks++;
+    if (!env.sb.find_retire(8, t0, entry)) env.sb.error("pc 8 never retired after the IN5 branch");
+    else if (entry.wd !== counter_input(5, entry.cycle - 4) + 16'h10)
+      env.sb.error($sformatf("OUT1 = IN5 + 0x10: got %h", entry.wd));
+    foreach (env.sb.ret_log[i]) begin
+      if (env.sb.ret_log[i].cycle > t0) begin
+        env.sb.checks++;
+        if (env.sb.ret_log[i].pc == 6)
+          env.sb.error("pc 6 retired after a taken branch writing IN5");
+      end
+    end
+    expect_pin(0, safe(0), "squashed OUT0");
+    env.in_mode = ec_top_pkg::IN_RANDOM;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Writes aimed at the active bank and at a pending switch's bank
+  // --------------------------------------------------------------------------
+  task automatic test_guard();
+    instr_t p0[ec_top_pkg::PROG_WORDS];
+    instr_t p1[ec_top_pkg::PROG_WORDS];
+    instr_t garbage;
+    longint t0;
+    longint c0;
+    int unsigned err_before;
+    int unsigned err_now;
+    fill(p0);
+    fill(p1);
+    garbage = op(40, F_LDI, out_a(7), 0, 12'hBAD);
+    p0[0] = op(0, F_LDI, 1, 0, 12'h010);
+    p0[1] = op(0, F_ADD, out_a(0), 1, 1);
+    p0[2] = op(0, F_ADD, out_a(1), 1, 2);
+    p0[3] = op(0, F_ADD, out_a(2), 1, 3);
+    p0[4] = op(0, F_LDI, 0, 0, 0);
+    p1[0] = op(0, F_LDI, 2, 0, 12'h020);
+    p1[1] = op(0, F_ADD, out_a(3), 2, 1);
+    p1[2] = op(0, F_ADD, out_a(4), 2, 2);
+    p1[3] = op(0, F_ADD, out_a(5), 2, 3);
+    p1[4] = op(0, F_LDI, 0, 0, 0);
+    // Before the first switch both banks are writable.
+    err_before = env.sb.prog_err_pulses;
+    env.write_word(1'b0, 1, garbage);
+    env.write_word(1'b1, 1, garbage);
+    env.load_bank(1'b0, p0);
+    env.load_bank(1'b1, p1);
+    env.run_cycles(2);
+    env.sb.expect_true(env.sb.prog_err_pulses == err_before, "prog_err_o before the first switch");
+    t0 = env.cyc;
+    env.switch_to(1'b0, 0, 1'b1);
+    env.run_cycles(10);
+    // Active bank: five dropped writes over the running program.
+    err_before = env.sb.prog_err_pulses;
+    for (int a = 0; a < 5; a++) env.write_word(1'b0, a, garbage);
+    env.run_cycles(30);
+    env.sb.expect_true(
+        env.sb.prog_err_pulses == err_before + 5, $sformatf(
+        "prog_err_o pulses %0d for 5 writes to the active bank", env.sb.prog_err_pulses - err_before
+        ));
+    t0 = env.cyc - 20;
+    env.sb.expect_retired(1, out_a(0), 16'h0011, t0, "active bank unchanged, pc 1");
+    env.sb.expect_retired(2, out_a(1), 16'h0012, t0, "active bank unchanged, pc 2");
+    env.sb.expect_retired(3, out_a(2), 16'h0013, t0, "active bank unchanged, pc 3");
+    // Switch to bank 1: a write in cycle 0 lands, writes in cycles 1 to 5 to
+    // the pending bank and to the still active bank are dropped, a write in
+    // cycle 6 to the new active bank is dropped, bank 0 is writable again.
+    err_before = env.sb.prog_err_pulses;
+    env.stim.prog_req = '{
+        valid: 1'b1,
+        bank: 1'b1,
+        addr: 6'd3,
+        data: op(0, F_ADD, out_a(5), 2, 7)
+    };
+    raise_request(1'b1, 0, 1'b0, c0);
+    for (int cyc_in = 1; cyc_in <= 5; cyc_in++) begin
+      env.stim.prog_req = '{
+          valid: 1'b1,
+          bank: 1'(cyc_in > 3 ? 0 : 1),
+          addr: 6'(cyc_in - 1),
+          data: garbage
+      };
+      env.tick();
+    end
+    env.stim.prog_req = '{valid: 1'b1, bank: 1'b1, addr: 6'd1, data: garbage};
+    env.tick();
+    env.stim.prog_req = '{
+        valid: 1'b1,
+        bank: 1'b0,
+        addr: 6'd2,
+        data: op(0, F_ADD, out_a(1), 1, 9)
+    };
+    env.tick();
+    env.stim.cfg_req.valid = 1'b0;
+    env.run_cycles(40);
+    err_now = env.sb.prog_err_pulses;
+    env.sb.expect_true(
+        err_now == err_before + 6, $sformatf(
+        "prog_err_o pulses %0d for 6 guarded writes around a switch", err_now - err_before));
+    env.sb.expect_retired(1, out_a(3), 16'h0021, c0, "pending bank unchanged, pc 1");
+    env.sb.expect_retired(2, out_a(4), 16'h0022, c0, "pending bank unchanged, pc 2");
+    env.sb.expect_retired(3, out_a(5), 16'h0027, c0, "cycle-0 write landed, pc 3");
+    t0 = env.cyc;
+    env.switch_to(1'b0, 0, 1'b0);
+    env.run_cycles(40);
+    env.sb.expect_retired(1, out_a(0), 16'h0011, t0, "bank 0 after the switch back, pc 1");
+    env.sb.expect_retired(2, out_a(1), 16'h0019, t0, "bank 0 write after its release, pc 2");
+    env.sb.expect_retired(3, out_a(2), 16'h0013, t0, "bank 0 after the switch back, pc 3");
+    expect_pin(7, safe(7), "garbage word never ran");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Fields changing while a request is pending, valid dropped early, valid
+  // re-raised at once
+  // --------------------------------------------------------------------------
+  task automatic test_cfg_change();
+    instr_t p0 [ec_top_pkg::PROG_WORDS];
+    instr_t p1 [ec_top_pkg::PROG_WORDS];
+    longint c0;
+    longint c1;
+    fill(p0);
+    fill(p1);
+    p0[0]  = op(0, F_LDI, 1, 0, 3);
+    p0[1]  = op(1, F_LDI, 0, 0, 0);
+    p1[4]  = op(0, F_ADD, out_a(0), 1, 12'h040);
+    p1[5]  = op(5, F_LDI, 0, 0, 0);
+    p1[9]  = op(0, F_ADD, out_a(1), 1, 12'h090);
+    p1[10] = op(10, F_LDI, 0, 0, 0);
+    p1[20] = op(0, F_ADD, out_a(2), 1, 12'h020);
+    p1[21] = op(21, F_LDI, 0, 0, 0);
+    env.load_bank(1'b0, p0);
+    env.load_bank(1'b1, p1);
+    env.switch_to(1'b0, 0, 1'b1);
+    env.run_cycles(20);
+    // Fields change every cycle while pending and while acknowledged.
+    raise_request(1'b1, 4, 1'b0, c0);
+    for (int i = 1; i <= 8; i++) begin
+      env.stim.cfg_req = '{
+          valid: 1'b1,
+          bank: 1'(i % 2 == 1 ? 0 : 1),
+          entry_pc: 6'(i % 2 == 1 ? 9 : 20),
+          clear: 1'(i % 2)
+      };
+      env.tick();
+      if (i == 6) env.sb.expect_true(env.last_obs.cfg_ack === 1'b1, "cfg_ack_o in cycle 6");
+      if (i < 6)
+        env.sb.expect_true(env.last_obs.cfg_ack === 1'b0, $sformatf("cfg_ack_o in cycle %0d", i));
+    end
+    env.sb.expect_true(env.last_obs.cfg_ack === 1'b1, "cfg_ack_o held while valid is high");
+    env.stim.cfg_req.valid = 1'b0;
+    env.run_cycles(25);
+    expect_first_retire(c0, 4, "captured entry 4 despite field changes");
+    env.sb.expect_retired(4, out_a(0), 16'h0043, c0, "captured bank, entry and no clear");
+    // Valid dropped in cycle 2: ack high in cycle 6 only.
+    raise_request(1'b1, 9, 1'b1, c0);
+    env.tick();
+    for (int i = 2; i <= 6; i++) begin
+      env.stim.cfg_req = '{valid: 1'b0, bank: 1'b0, entry_pc: 6'd20, clear: 1'b0};
+      env.tick();
+    end
+    env.sb.expect_true(env.last_obs.cfg_ack === 1'b1,
+                       "cfg_ack_o in cycle 6 after valid fell early");
+    // Re-raised at once in cycle 7: a new request, cycle 0 of the next switch.
+    raise_request(1'b1, 20, 1'b0, c1);
+    env.sb.expect_true(env.last_obs.cfg_ack === 1'b0,
+                       "cfg_ack_o one cycle only after valid fell early");
+    env.sb.expect_true(c1 == c0 + 7, "re-raise cycle");
+    while (env.model.sw_state != ec_top_pkg::ST_ACK) env.tick();
+    env.tick();
+    env.sb.expect_true(env.last_obs.cfg_ack === 1'b1, "cfg_ack_o of the re-raised request");
+    env.stim.cfg_req.valid = 1'b0;
+    env.run_cycles(12);
+    env.sb.expect_retired(9, out_a(1), 16'h0090, c0, "switch with valid dropped early, cleared R1");
+    env.sb.expect_retired(20, out_a(2), 16'h0020, c1, "re-raised request");
+    expect_first_retire(c1, 20, "re-raised request");
+    // Valid held past ack, low for exactly one cycle, raised again at once.
+    raise_request(1'b1, 4, 1'b0, c0);
+    while (env.model.sw_state != ec_top_pkg::ST_ACK) env.tick();
+    env.tick();
+    env.stim.cfg_req.valid = 1'b0;
+    env.tick();
+    env.sb.expect_true(env.last_obs.cfg_ack === 1'b1,
+                       "cfg_ack_o still high in the cycle valid falls");
+    raise_request(1'b0, 0, 1'b0, c1);
+    env.sb.expect_true(env.last_obs.cfg_ack === 1'b0, "cfg_ack_o low the cycle after valid fell");
+    env.sb.expect_true(c1 == c0 + 8, "request raised right after the handshake closed");
+    env.run_cycles(6);
+    env.sb.expect_true(env.last_obs.cfg_ack === 1'b1,
+                       "cfg_ack_o of the request raised right after");
+    env.stim.cfg_req.valid = 1'b0;
+    env.run_cycles(20);
+    expect_first_retire(c1, 0, "request raised right after the previous one");
+    // Valid low in cycle 3 only and high again before the ack: the request
+    // was released, so ack is high in cycle 6 alone, and the valid still
+    // high in cycle 7 is a new request with the fields then on the pins.
+    raise_request(1'b1, 9, 1'b0, c0);
+    env.run_cycles(2);
+    env.stim.cfg_req.valid = 1'b0;
+    env.tick();
+    env.stim.cfg_req = '{valid: 1'b1, bank: 1'b1, entry_pc: 6'd20, clear: 1'b0};
+    for (int i = 4; i <= 13; i++) begin
+      env.tick();
+      env.sb.expect_true(
+          env.last_obs.cfg_ack === 1'(i == 6 || i == 13), $sformatf(
+          "cfg_ack_o %b in cycle %0d of a request released in cycle 3", env.last_obs.cfg_ack, i));
+    end
+    env.sb.expect_true(env.model.cap_cycle == c0 + 7, "valid high after a one-cycle ack not taken");
+    env.stim.cfg_req.valid = 1'b0;
+    env.run_cycles(25);
+    env.sb.expect_retired(9, out_a(1), 16'h0093, c0, "released request still loaded, R1 kept");
+    expect_first_retire(c0 + 7, 20, "request taken in the cycle after the one-cycle ack");
+    env.sb.expect_retired(20, out_a(2), 16'h0023, c0 + 7, "second request, entry 20");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // A fault forced into one machine's register file
+  // --------------------------------------------------------------------------
+  // Set for the whole deliberate-upset window, from the upset to the
+  // clearing switch: properties that say "no mismatch without an upset" are
+  // to be disabled while it is high.
+  bit deliberate_upset_window = 1'b0;
+
+  // The bound proof twins (equal machines, no mismatch) stand down while a
+  // deliberate upset is in one machine, and only then.
+  always @(deliberate_upset_window) begin
+    dut.u_check_sva.upset_expected = deliberate_upset_window;
+    dut.u_pipe.u_pipe_sva.upset_expected = deliberate_upset_window;
+  end
+
+  // One bit of one register-file entry of one machine flips just after an
+  // edge, as a single-event upset in that flop would: the flop array is
+  // forced for one time step and released, and keeps the flipped value until
+  // its next write. The array's own hold assertion (no change without a
+  // write) then legitimately fails at the next edge, so assertions are off
+  // for exactly that one edge; Verilator applies $assertoff to every scope,
+  // not only to the array named, so the window is kept to that edge.
+  task automatic force_register_upset(bit in_shadow, int slot, int bit_index,
+                                      output longint upset_cycle);
+    ec_pkg::rf_vec_t entries_before;
+    ec_pkg::rf_vec_t entries_upset;
+    ec_pkg::rf_vec_t entries_after;
+    @(posedge tif.clk);
+    #1;
+    upset_cycle = env.cyc;
+    entries_before = in_shadow ? dut.u_shadow.u_rf.mem_q : dut.u_pipe.u_rf.mem_q;
+    entries_upset = entries_before;
+    entries_upset[slot][bit_index] = !entries_upset[slot][bit_index];
+    if (in_shadow) begin
+      $assertoff(0, dut.u_shadow.u_rf);
+      force dut.u_shadow.u_rf.mem_q = entries_upset;
+      #1;
+      release dut.u_shadow.u_rf.mem_q;
+      entries_after = dut.u_shadow.u_rf.mem_q;
+      env.model.upset_chk_reg(slot, entries_upset[slot]);
+    end else begin
+      $assertoff(0, dut.u_pipe.u_rf);
+      force dut.u_pipe.u_rf.mem_q = entries_upset;
+      #1;
+      release dut.u_pipe.u_rf.mem_q;
+      entries_after = dut.u_pipe.u_rf.mem_q;
+      env.model.upset_pipe_reg(slot, entries_upset[slot]);
+    end
+    env.sb.expect_true(entries_after == entries_upset, $sformatf(
+                       "upset of entry %0d bit %0d did not take", slot, bit_index));
+    env.tick();
+    @(posedge tif.clk);
+    #1;
+    $asserton(0, dut);
+  endtask
+
+  // Inside the upset window: a switch without clear to bank 1, entry 3.
+  task automatic non_clearing_switch_while_faulted(ec_pkg::fault_cause_t cause);
+    longint c0;
+    raise_request(1'b1, 3, 1'b0, c0);
+    while (env.model.sw_state != ec_top_pkg::ST_ACK) env.tick();
+    env.tick();
+    env.sb.expect_true(env.last_obs.cfg_ack === 1'b1, "cfg_ack_o of the switch without clear");
+    env.stim.cfg_req.valid = 1'b0;
+    env.run_cycles(30);
+    env.sb.expect_true(tif.fault === 1'b1, "fault_o after a switch without clear");
+    env.sb.expect_true(tif.fault_cause === cause, "fault_cause_o after a switch without clear");
+    env.sb.expect_true(env.sb.retirements_since(c0) == 0,
+                       "retirement after a switch without clear");
+    env.sb.expect_true(tif.out_vec === ec_top_pkg::TB_SAFE_OUT,
+                       "out_o after a switch without clear");
+    env.sb.expect_true(dut.u_pipe.pc_q === 6'd3 && dut.u_pipe.bank_q === 1'b1,
+                       "pc and bank not loaded by the switch without clear");
+  endtask
+
+  // The whole deliberate-upset window: upset, mismatch, fault, fetch stop,
+  // a switch without clear that leaves the fault, a clearing switch that
+  // resumes checked operation.
+  task automatic fault_round(bit in_shadow, int slot, int bit_index, int bad_pc, int drained,
+                             bit clear_at_once);
+    longint m;
+    longint t_upset;
+    ec_top_pkg::retire_log_t entry;
+    longint c0;
+    int guard;
+    ec_pkg::fault_cause_t cause;
+    ec_pkg::pc_t held_pc;
+    int unsigned n_after;
+    deliberate_upset_window = 1'b1;
+    env.sb.fault_allowed = 1'b1;
+    env.model.first_mismatch_cycle = -1;
+    // The first fetch to read the flipped entry is in the upset's cycle.
+    force_register_upset(in_shadow, slot, bit_index, t_upset);
+    t_upset = t_upset + longint'(ec_top_pkg::FILL_LATENCY);
+    guard   = 0;
+    while (!env.model.fault && guard < 40) begin
+      env.tick();
+      guard++;
+    end
+    m = env.model.first_mismatch_cycle;
+    env.sb.expect_true(env.model.fault && m >= 0, "the upset never reached a retirement");
+    env.run_cycles(8);
+    held_pc = dut.u_pipe.pc_q;
+    env.run_cycles(22);
+    // Hand values: write data differs at the retirement of bad_pc; the slots
+    // fetched up to that cycle still retire; then nothing, and pc holds.
+    cause = '{switch_mismatch: 1'b0, pc_mismatch: 1'b0, wd_mismatch: 1'b1, wa_mismatch: 1'b0};
+    env.sb.expect_true(tif.fault === 1'b1, "fault_o after the upset");
+    env.sb.expect_true(tif.fault_cause === cause, $sformatf(
+                       "fault_cause_o %b, hand value 0010", tif.fault_cause));
+    env.sb.expect_true(tif.out_vec === ec_top_pkg::TB_SAFE_OUT, "out_o at SAFE_OUT while faulted");
+    env.sb.expect_true(dut.u_pipe.pc_q === held_pc, "pc moved while fetch is stopped by the fault");
+    env.sb.checks++;
+    if (!env.sb.find_first_retire(bad_pc, t_upset, entry) || entry.cycle != m) begin
+      env.sb.error($sformatf(
+                   "mismatch in cycle %0d is not the first retirement of pc %0d", m, bad_pc));
+    end
+    n_after = env.sb.retirements_since(m + 1);
+    env.sb.expect_true(n_after == drained, $sformatf(
+                       "%0d retirements after the mismatch, hand value %0d", n_after, drained));
+    env.sb.expect_true(env.sb.retirements_since(m + 4) == 0,
+                       "retirement after the drain of a fault");
+    // A switch without clear acknowledges, loads pc and bank, and leaves
+    // the fault and the fetch stop; or the clearing switch comes at once,
+    // with the checker's PC still behind where the fault stopped it.
+    if (!clear_at_once) non_clearing_switch_while_faulted(cause);
+    // A clearing switch resumes checked operation.
+    raise_request(1'b0, 0, 1'b1, c0);
+    while (env.model.sw_state != ec_top_pkg::ST_ACK) env.tick();
+    env.tick();
+    env.sb.expect_true(env.last_obs.fault === 1'b0, "fault_o cleared by the clearing load");
+    env.sb.expect_true(env.last_obs.cause === 4'b0000,
+                       "fault_cause_o cleared by the clearing load");
+    env.sb.fault_allowed = 1'b0;
+    deliberate_upset_window = 1'b0;
+    env.stim.cfg_req.valid = 1'b0;
+    env.run_cycles(60);
+    expect_first_retire(c0, 0, "resume after the clearing switch");
+    env.sb.expect_true(env.sb.retirements_since(c0) > 10, "too few retirements after recovery");
+    expect_pin(0, 16'h0101, "OUT0 after recovery");
+    expect_pin(1, 16'h0003, "OUT1 after recovery");
+    env.cov.hit("fault_and_recovery");
+  endtask
+
+  task automatic test_fault();
+    instr_t p0[ec_top_pkg::PROG_WORDS];
+    fill(p0);
+    p0[0] = op(0, F_LDI, 5, 0, 12'h100);
+    p0[1] = op(0, F_LDI, 6, 0, 12'h001);
+    p0[2] = op(0, F_ADD, 7, 5, 1);
+    p0[3] = op(0, F_ADD, out_a(0), 7, 0);
+    p0[4] = op(0, F_ADD, out_a(1), 6, 2);
+    p0[5] = op(2, F_LDI, 8, 0, 0);  // zero: back to 2
+    env.load_bank(1'b0, p0);
+    env.load_bank(1'b1, p0);
+    env.switch_to(1'b0, 0, 1'b1);
+    env.run_cycles(40);
+    expect_pin(0, 16'h0101, "OUT0 before the upset");
+    expect_pin(1, 16'h0003, "OUT1 before the upset");
+    // Checker R5 bit 8 flips (0x100 to 0): R7 = R5 + 1 disagrees at pc 2.
+    fault_round(1'b1, 5, 8, 2, 3, 1'b0);
+    // Pipeline R6 bit 2 flips (1 to 5): OUT1 = R6 + 2 disagrees at pc 4.
+    fault_round(1'b0, 6, 2, 4, 1, 1'b0);
+    // The same upset, cleared at once: the checker's PC is left at pc 4
+    // while the pipeline's virtual PC has gone on to 2.
+    fault_round(1'b0, 6, 2, 4, 1, 1'b1);
+    env.sb.expect_true(env.cov.get("clearing_switch_while_faulted") == 3, "three recoveries");
+    env.sb.expect_true(env.cov.get("non_clearing_switch_while_faulted") == 2,
+                       "two switches without clear while faulted");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Reset in operation: while running, during a switch, during a load
+  // --------------------------------------------------------------------------
+  task automatic test_reset();
+    instr_t p0 [ec_top_pkg::PROG_WORDS];
+    instr_t p1 [ec_top_pkg::PROG_WORDS];
+    longint t0;
+    longint c0;
+    fill(p0);
+    fill(p1);
+    p0[0] = op(0, F_LDI, 1, 0, 12'h042);
+    p0[1] = op(0, F_ADD, out_a(0), 1, 0);
+    p0[2] = op(0, F_ADD, out_a(1), out_a(1), 1);
+    p0[3] = op(2, F_LDI, 0, 0, 0);
+    p1[0] = op(0, F_ADD, out_a(2), 1, 1);
+    p1[1] = op(1, F_LDI, 0, 0, 0);
+    env.load_bank(1'b0, p0);
+    env.load_bank(1'b1, p1);
+    env.switch_to(1'b0, 0, 1'b1);
+    env.run_cycles(30);
+    t0 = env.cyc;
+    env.reset_pulse(2);
+    env.run_cycles(40);
+    env.sb.expect_true(env.sb.retirements_since(t0 + 1) == 0,
+                       "retirement after reset before a switch");
+    env.sb.expect_true(tif.out_vec === ec_top_pkg::TB_SAFE_OUT, "out_o after reset");
+    // Registers were reset: R1 = 0, so OUT2 = 1.
+    raise_request(1'b1, 0, 1'b0, c0);
+    while (env.model.sw_state != ec_top_pkg::ST_ACK) env.tick();
+    env.stim.cfg_req.valid = 1'b0;
+    env.run_cycles(20);
+    expect_first_retire(c0, 0, "first switch after reset");
+    env.sb.expect_retired(0, out_a(2), 16'h0001, c0, "register file reset");
+    // Reset in the middle of a switch: the switch is lost.
+    raise_request(1'b0, 0, 1'b1, c0);
+    env.run_cycles(2);
+    t0 = env.cyc;
+    env.reset_pulse(1);
+    env.stim.cfg_req.valid = 1'b0;
+    env.run_cycles(20);
+    env.sb.expect_true(env.sb.retirements_since(t0 + 1) == 0,
+                       "retirement after a reset during a switch");
+    // Reset in the middle of a program load; both banks are writable after it.
+    for (int a = 0; a < 20; a++) env.write_word(1'b1, a, p1[a]);
+    env.reset_pulse(3);
+    env.load_bank(1'b1, p0);
+    env.load_bank(1'b0, p1);
+    env.switch_to(1'b1, 0, 1'b0);
+    env.run_cycles(30);
+    env.sb.expect_retired(1, out_a(0), 16'h0042, env.cyc - 30, "program reloaded after reset");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Program store contents against the model: every word the model knows
+  // (accepted writes only) must be in the bank's flops, so a dropped write
+  // that changed a word is caught here as well as by execution.
+  // --------------------------------------------------------------------------
+  task automatic check_store(string what);
+    instr_t word;
+    int unsigned compared;
+    compared = 0;
+    for (int b = 0; b < ec_pkg::NBANKS; b++) begin
+      for (int a = 0; a < ec_top_pkg::PROG_WORDS; a++) begin
+        if (env.model.known[b][a]) begin
+          word = (b == 0) ? dut.u_store.gen_bank[0].u_bank.mem_q[a] :
+              dut.u_store.gen_bank[1].u_bank.mem_q[a];
+          compared++;
+          env.sb.checks++;
+          if (word !== env.model.mem[b][a])
+            env.sb.error(
+                $sformatf(
+                "%s: store bank %0d word %0d is %h, model %h", what, b, a, word, env.model.mem[b][a]
+                ));
+        end
+      end
+    end
+    $display("store contents: %0d known words compared (%s)", compared, what);
+  endtask
+
+  task automatic run_directed(string name);
+    case (name)
+      "branch_self": test_branch_self();
+      "squash_out": test_squash_out();
+      "switch_on_branch": test_switch_on_branch();
+      "same_cycle_rw": test_same_cycle_rw();
+      "in_write_read": test_in_write_read();
+      "guard": test_guard();
+      "cfg_change": test_cfg_change();
+      "fault": test_fault();
+      "reset": test_reset();
+      default: env.sb.error($sformatf("unknown test %s", name));
+    endcase
+    env.run_cycles(10);
+    check_store(name);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Run selection: +test=random (default, knobs in ec_knobs), one directed
+  // test by name, or +test=all for every directed test with a reset between
+  // --------------------------------------------------------------------------
+  initial begin
+    string test_name;
+    string run_name;
+    int unsigned seed;
+    ec_top_pkg::ec_knobs knobs;
+    ec_top_pkg::ec_random_test rnd;
+    string directed[$];
+    directed = '{
+        "branch_self",
+        "squash_out",
+        "switch_on_branch",
+        "same_cycle_rw",
+        "in_write_read",
+        "guard",
+        "cfg_change",
+        "fault",
+        "reset"
+    };
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    watchdog_max = 200000;
+    run_name = $sformatf("%s seed %0d", test_name, seed);
+    $display("echo_check top bench: test %s seed %0d", test_name, seed);
+    tif.rst_ni = 1'b1;
+    tif.cfg_req = '0;
+    tif.prog_req = '0;
+    tif.in_vec = '0;
+    env = new(tif, seed, run_name);
+    env.sb.verbose = $test$plusargs("verbose");
+    // Random runs must measure both targets; directed runs check them too.
+    env.sb.targets_required = test_name == "random";
+    if (test_name == "random") begin
+      knobs = new();
+      knobs.read_plusargs();
+      watchdog_max = longint'(knobs.cycles) + 10000;
+      rnd = new(env, seed, knobs);
+      rnd.run();
+      check_store("random");
+      env.finish();
+    end else begin
+      env.watchdog_limit = 40000;
+      env.power_on();
+      if (test_name == "all") begin
+        foreach (directed[i]) begin
+          $display("directed test %s from cycle %0d", directed[i], env.cyc);
+          run_directed(directed[i]);
+          env.reset_pulse(2);
+        end
+      end else begin
+        run_directed(test_name);
+      end
+      env.finish();
+    end
+  end
+
+endmodule
