@@ -1,6 +1,7 @@
 // Unit bench of ec_fault_ctrl: each cause latches the fault, the first
 // mismatching cycle's causes are kept, each clear bit clears only its flop,
-// a mismatch beats a clear, and reset clears asynchronously.
+// a mismatch beats a clearing load and leaves the recorded cause as it was,
+// and reset clears asynchronously.
 module tb_ec_fault_ctrl;
 
   localparam int unsigned NUM_RANDOM_CYCLES = 20000;
@@ -24,19 +25,29 @@ module tb_ec_fault_ctrl;
   int unsigned cycles;
   int unsigned latches;
   int unsigned clears_won_by_mismatch;
-  int unsigned ambiguous_hold;
-  int unsigned ambiguous_reload;
+  // Cover counts of the clear-with-mismatch corners, split by whether the
+  // fault was latched before the edge and by which clear bits were high.
+  // "Distinct" counts only the cycles whose new bits differ from the kept
+  // cause, the ones in which keeping and reloading can be told apart.
+  int unsigned cov_both_clear_latched;
+  int unsigned cov_both_clear_latched_distinct;
+  int unsigned cov_single_clear_latched;
+  int unsigned cov_single_clear_latched_distinct;
+  int unsigned cov_both_clear_unlatched;
+  int unsigned cov_single_clear_unlatched;
+  int unsigned cov_split_clear_cause_kept;
+  int unsigned cov_reload_after_split_clear;
+  int unsigned cov_corner_checked;
 
-  // Model state: the two fault flops and the cause register. When a
-  // clearing load meets a mismatch while the fault is latched the
-  // specification leaves the cause record open between keeping the first
-  // cause and taking the new one; cause_alt_valid marks that.
+  // Model state: the two fault flops and the cause register, written from
+  // the interface description of ec_fault_ctrl. model_corner names the
+  // corner the last edge exercised, so a failing check says which one.
   bit model_fault_a;
   bit model_fault_b;
   ec_pkg::fault_cause_t model_cause;
-  ec_pkg::fault_cause_t model_cause_alt;
-  bit model_cause_alt_valid;
   bit model_known;
+  string model_corner;
+  bit model_corner_pending;
 
   ec_fault_ctrl u_dut (
       .clk_i        (clk),
@@ -67,65 +78,97 @@ module tb_ec_fault_ctrl;
     model_fault_a = 1'b0;
     model_fault_b = 1'b0;
     model_cause = NO_CAUSE;
-    model_cause_alt_valid = 1'b0;
     model_known = 1'b1;
+    model_corner = "";
+    model_corner_pending = 1'b0;
+  endfunction
+
+  // Tallies the corner one edge exercises, from the state before the edge.
+  function automatic void count_corner(ec_pkg::fault_cause_t mismatch_bits, logic [1:0] clear_bits,
+                                       bit fault_before);
+    bit any_mismatch;
+    bit distinct;
+    any_mismatch = (mismatch_bits != NO_CAUSE);
+    distinct = (mismatch_bits != model_cause);
+    model_corner = "";
+    if (any_mismatch && clear_bits != CLEAR_NONE) begin
+      clears_won_by_mismatch++;
+      if (fault_before && clear_bits == CLEAR_BOTH) begin
+        cov_both_clear_latched++;
+        if (distinct) cov_both_clear_latched_distinct++;
+        model_corner = "mismatch with clearing load of both copies, fault latched";
+      end else if (fault_before) begin
+        cov_single_clear_latched++;
+        if (distinct) cov_single_clear_latched_distinct++;
+        model_corner = "mismatch with one copy's clearing load, fault latched";
+      end else if (clear_bits == CLEAR_BOTH) begin
+        cov_both_clear_unlatched++;
+        model_corner = "mismatch with clearing load of both copies, fault clear";
+      end else begin
+        cov_single_clear_unlatched++;
+        model_corner = "mismatch with one copy's clearing load, fault clear";
+      end
+    end else if (any_mismatch && !fault_before && model_cause != NO_CAUSE) begin
+      cov_reload_after_split_clear++;
+      model_corner = "mismatch after the flops were cleared one copy at a time";
+    end
   endfunction
 
   // One clock edge of the specification, from the inputs of the cycle.
+  // Each fault flop is set by any mismatch and cleared by its own clear bit
+  // only in a cycle without mismatch. The cause register loads the mismatch
+  // bits only while fault_o is low and clears only when both clear bits are
+  // high without mismatch. So a mismatch that meets a clearing load while
+  // the fault is latched leaves the cause of the first mismatching cycle in
+  // place: the load loses, the fault never cleared, and that first cycle is
+  // still the first one.
   function automatic void model_step(ec_pkg::fault_cause_t mismatch_bits, logic [1:0] clear_bits);
     bit any_mismatch;
     bit fault_before;
     any_mismatch = (mismatch_bits != NO_CAUSE);
     fault_before = model_fault_a || model_fault_b;
-    if (any_mismatch && fault_before && clear_bits == CLEAR_BOTH) begin
-      model_cause_alt = mismatch_bits;
-      model_cause_alt_valid = 1'b1;
-    end else if (any_mismatch && !fault_before) begin
+    count_corner(mismatch_bits, clear_bits, fault_before);
+    if (any_mismatch && !fault_before) begin
       model_cause = mismatch_bits;
       latches++;
     end else if (!any_mismatch && clear_bits == CLEAR_BOTH) begin
       model_cause = NO_CAUSE;
     end
-    if (any_mismatch && clear_bits != CLEAR_NONE) clears_won_by_mismatch++;
     model_fault_a = any_mismatch ? 1'b1 : (clear_bits[0] ? 1'b0 : model_fault_a);
     model_fault_b = any_mismatch ? 1'b1 : (clear_bits[1] ? 1'b0 : model_fault_b);
+    // One copy's clear took the last set flop down: the fault is gone but
+    // the cause record stays until both copies clear together.
+    if (fault_before && !model_fault_a && !model_fault_b && model_cause != NO_CAUSE) begin
+      cov_split_clear_cause_kept++;
+      if (model_corner == "") model_corner = "last fault flop cleared by one copy, cause kept";
+    end
+    model_corner_pending = (model_corner != "");
   endfunction
 
   task automatic check_outputs(string where);
-    logic expected_fault;
+    logic  expected_fault;
+    string context_text;
     if (!model_known) return;
     expected_fault = model_fault_a || model_fault_b;
+    context_text   = (model_corner == "") ? where : {where, " after ", model_corner};
     checks += 2;
+    if (model_corner_pending) begin
+      cov_corner_checked++;
+      model_corner_pending = 1'b0;
+    end
     if (fault !== expected_fault) begin
       report($sformatf(
              "%s: fault_o %b, expected %b (flops A %b B %b)",
-             where,
+             context_text,
              fault,
              expected_fault,
              model_fault_a,
              model_fault_b
              ));
     end
-    if (model_cause_alt_valid) begin
-      // Either reading of the open case is accepted, never anything else;
-      // the model then follows the one taken.
-      if (fault_cause === model_cause_alt && model_cause_alt != model_cause) begin
-        ambiguous_reload++;
-        model_cause = model_cause_alt;
-      end else if (fault_cause === model_cause) begin
-        ambiguous_hold++;
-      end else begin
-        report($sformatf(
-               "%s: fault_cause_o %b, expected %b (kept) or %b (new)",
-               where,
-               fault_cause,
-               model_cause,
-               model_cause_alt
-               ));
-      end
-      model_cause_alt_valid = 1'b0;
-    end else if (fault_cause !== model_cause) begin
-      report($sformatf("%s: fault_cause_o %b, expected %b", where, fault_cause, model_cause));
+    if (fault_cause !== model_cause) begin
+      report($sformatf("%s: fault_cause_o %b, expected %b", context_text, fault_cause, model_cause
+             ));
     end
   endtask
 
@@ -183,6 +226,17 @@ module tb_ec_fault_ctrl;
     if (fault !== expected) report($sformatf("%s: fault_o %b, expected %b", what, fault, expected));
   endtask
 
+  // Directed expectations, worked out by hand from the specification and
+  // compared besides the model's own per-cycle check.
+  task automatic expect_state(bit expected_fault, ec_pkg::fault_cause_t expected_cause,
+                              string what);
+    expect_fault(expected_fault, what);
+    checks++;
+    if (fault_cause !== expected_cause) begin
+      report($sformatf("%s: fault_cause_o %b, expected %b", what, fault_cause, expected_cause));
+    end
+  endtask
+
   initial begin
     int seed;
     process stimulus;
@@ -191,10 +245,18 @@ module tb_ec_fault_ctrl;
     cycles = 0;
     latches = 0;
     clears_won_by_mismatch = 0;
-    ambiguous_hold = 0;
-    ambiguous_reload = 0;
+    cov_both_clear_latched = 0;
+    cov_both_clear_latched_distinct = 0;
+    cov_single_clear_latched = 0;
+    cov_single_clear_latched_distinct = 0;
+    cov_both_clear_unlatched = 0;
+    cov_single_clear_unlatched = 0;
+    cov_split_clear_cause_kept = 0;
+    cov_reload_after_split_clear = 0;
+    cov_corner_checked = 0;
     model_known = 1'b0;
-    model_cause_alt_valid = 1'b0;
+    model_corner = "";
+    model_corner_pending = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     stimulus = process::self();
     stimulus.srandom(seed);
@@ -233,38 +295,73 @@ module tb_ec_fault_ctrl;
       cycle(NO_CAUSE, CLEAR_BOTH);
     end
 
-    // Clearing one flop leaves fault_o high through the other one.
+    // Clearing one flop leaves fault_o high through the other one. The
+    // cause record clears only when both copies clear in one cycle, so it
+    // outlives a fault cleared one copy at a time, and the next mismatch,
+    // arriving with fault_o low, is a first mismatching cycle again.
     cycle(4'b0010, CLEAR_NONE);
     cycle(NO_CAUSE, CLEAR_A);
     #1;
-    expect_fault(1'b1, "only flop A cleared");
+    expect_state(1'b1, 4'b0010, "only flop A cleared");
     idle(2);
     cycle(NO_CAUSE, CLEAR_B);
     #1;
-    expect_fault(1'b0, "flop B cleared after flop A");
+    expect_state(1'b0, 4'b0010, "flop B cleared after flop A");
     idle(1);
     cycle(4'b0100, CLEAR_NONE);
+    #1;
+    expect_state(1'b1, 4'b0100, "mismatch after split clears");
     cycle(NO_CAUSE, CLEAR_B);
     #1;
-    expect_fault(1'b1, "only flop B cleared");
+    expect_state(1'b1, 4'b0100, "only flop B cleared");
     cycle(NO_CAUSE, CLEAR_A);
     #1;
-    expect_fault(1'b0, "flop A cleared after flop B");
+    expect_state(1'b0, 4'b0100, "flop A cleared after flop B");
     cycle(NO_CAUSE, CLEAR_BOTH);
+    #1;
+    expect_state(1'b0, NO_CAUSE, "clearing load of both copies, fault already clear");
 
-    // A mismatch in the cycle of the clearing load wins.
+    // A mismatch in the cycle of the clearing load wins: the load clears
+    // nothing. With the fault latched the cause register neither loads
+    // (fault_o is high) nor clears (there is a mismatch), so it keeps the
+    // first mismatching cycle's bits, however often the corner repeats.
     cycle(4'b0001, CLEAR_NONE);
     cycle(4'b1000, CLEAR_BOTH);
     #1;
-    expect_fault(1'b1, "mismatch with clearing load, fault latched");
+    expect_state(1'b1, 4'b0001, "mismatch with clearing load, fault latched");
+    cycle(4'b1110, CLEAR_BOTH);
+    #1;
+    expect_state(1'b1, 4'b0001, "second mismatch with clearing load, fault latched");
     cycle(NO_CAUSE, CLEAR_BOTH);
+    #1;
+    expect_state(1'b0, NO_CAUSE, "clean clearing load after the lost ones");
+    // With the fault clear the same cycle is the first mismatching one.
     cycle(4'b0100, CLEAR_BOTH);
     #1;
-    expect_fault(1'b1, "mismatch with clearing load, fault clear before");
+    expect_state(1'b1, 4'b0100, "mismatch with clearing load, fault clear before");
+    // One copy's clear with a mismatch: both flops stay set, cause kept.
     cycle(4'b0010, CLEAR_A);
+    #1;
+    expect_state(1'b1, 4'b0100, "mismatch with copy A's clear, fault latched");
     cycle(4'b0001, CLEAR_B);
     #1;
-    expect_fault(1'b1, "mismatch with single clear bits");
+    expect_state(1'b1, 4'b0100, "mismatch with copy B's clear, fault latched");
+    // Had copy B's clear above beaten its mismatch, copy A's clear alone
+    // would take fault_o low here.
+    cycle(NO_CAUSE, CLEAR_A);
+    #1;
+    expect_state(1'b1, 4'b0100, "copy A's clear after lost single clears");
+    cycle(NO_CAUSE, CLEAR_BOTH);
+    #1;
+    expect_state(1'b0, NO_CAUSE, "clearing load after single clears");
+    // One copy's clear with a mismatch while the fault is clear: recorded.
+    cycle(4'b1001, CLEAR_B);
+    #1;
+    expect_state(1'b1, 4'b1001, "mismatch with copy B's clear, fault clear before");
+    cycle(NO_CAUSE, CLEAR_BOTH);
+    cycle(4'b0110, CLEAR_A);
+    #1;
+    expect_state(1'b1, 4'b0110, "mismatch with copy A's clear, fault clear before");
     cycle(NO_CAUSE, CLEAR_BOTH);
     idle(1);
 
@@ -287,11 +384,22 @@ module tb_ec_fault_ctrl;
     end
     idle(1);
 
-    $display("tb_ec_fault_ctrl: %0d latches, %0d clears met a mismatch", latches,
-             clears_won_by_mismatch);
-    $display("tb_ec_fault_ctrl: clearing load with mismatch while latched: cause kept %0d, %s %0d",
-             ambiguous_hold, "cause reloaded", ambiguous_reload);
-    if (latches == 0 || clears_won_by_mismatch == 0) report("traffic missed a case");
+    $display("COVER latches %0d, clears that met a mismatch %0d, corners checked %0d", latches,
+             clears_won_by_mismatch, cov_corner_checked);
+    $display("COVER mismatch with both clears, fault latched: %0d (new bits differ from %s %0d)",
+             cov_both_clear_latched, "the kept cause", cov_both_clear_latched_distinct);
+    $display("COVER mismatch with one clear, fault latched: %0d (new bits differ from %s %0d)",
+             cov_single_clear_latched, "the kept cause", cov_single_clear_latched_distinct);
+    $display("COVER mismatch with both clears, fault clear: %0d; with one clear: %0d",
+             cov_both_clear_unlatched, cov_single_clear_unlatched);
+    $display("COVER fault cleared one copy at a time, cause kept: %0d; next mismatch reloads: %0d",
+             cov_split_clear_cause_kept, cov_reload_after_split_clear);
+    if (latches == 0 || cov_both_clear_latched_distinct == 0 ||
+        cov_single_clear_latched_distinct == 0 || cov_both_clear_unlatched == 0 ||
+        cov_single_clear_unlatched == 0 || cov_split_clear_cause_kept == 0 ||
+        cov_reload_after_split_clear == 0) begin
+      report("traffic missed a corner");
+    end
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED: %0d checks, seed %0d", checks, seed);
     end else begin
