@@ -417,12 +417,12 @@ cycle on.
 
 Only reset, or a switch with clear set (at its load cycle), clears the
 fault; fault flop A is cleared by copy A's clearing load, flop B by copy
-B's. A mismatch in the same cycle as the clearing load wins; the PC
-compare is not counted in a load cycle (both PCs are overwritten at that
-edge with the pipe empty), so a checker whose PC was left behind by the
-fault it reported does not block the clearing switch. A switch
-without clear completes and acknowledges but leaves the fault and the
-fetch stop in place. Reset drives ``out_o`` to SAFE_OUT asynchronously
+B's. A mismatch in the same cycle as the clearing load wins, and the
+cause record keeps the first cause. The PC compare is not counted in a
+load cycle (both PCs are overwritten at that edge with the pipe empty),
+so a checker whose PC was left behind by the fault it reported does not
+block the clearing switch. A switch without clear completes and
+acknowledges but leaves the fault and the fetch stop in place. Reset drives ``out_o`` to SAFE_OUT asynchronously
 through the output flops' asynchronous reset.
 
 Output ports (ec_out_ports)

@@ -136,7 +136,6 @@ that measured it.
 | An upset of the BR taken flop is not always flagged | a spurious taken branch to PC 0 while the checker is at PC 0 replays from 0 unflagged; BR is not compared with the checker |
 | The redundancy (three output copies, two fault flops) relies on `(* keep *)` | `make elab` checks it in a generic Yosys synthesis, not in the flow's netlist, which has not been built |
 | The ec_pipe bench never has a load meet a taken branch in BR | the switch's drain guarantees BR is empty at a load, so the load-over-redirect priority is not exercised |
-| The ec_fault_ctrl bench accepts a kept or a reloaded cause for a mismatch in the same cycle as a clearing load while latched | the specification implies the cause is kept; the check is looser than it |
 | A program write during reset is written | the arrays and their write path have no reset; the specification does not say, and the behaviour is documented in the interfaces |
 | Concurrent assertions see reset only at clock edges | benches hold every reset across at least one edge; a reset pulse between two edges is exercised only in the ec_rst_sync and ec_out_ports benches |
 | Verilator ignores the scope of `$assertoff` | the top bench's deliberate upset turns all assertions off for the one edge after the flip |
