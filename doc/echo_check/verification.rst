@@ -249,10 +249,13 @@ mismatch assertion alone, from reset, finds the checker firing.
      - ec_core_mismatch (a_no_mismatch), ec_vpc_shadow_pc (a_rt_level), ec_vpc_slots (a_rt_pc)
      - 11
    * - ec_shadow.sv
-     - ``mismatch.wd_mismatch     = retire_i.valid && (result != retire_i.wd);``
-     - ``mismatch.wd_mismatch     = retire_i.valid && (result != retire_i.in_operand);`` (the checker compares the wrong field)
-     - ec_core_mismatch (a_no_mismatch), ec_vpc_shadow_pc (a_shadow_pc)
-     - 9
+     - ``assign data_differs = result != retire_i.wd;``
+     - ``assign data_differs = result != retire_i.in_operand;`` (the checker compares the wrong field)
+     - ec_core_mismatch (a_no_mismatch); run on the current checker, which
+       also compares the zero flag. Before that compare was added, the same
+       bug on the then single compare line also failed ec_vpc_shadow_pc
+       (a_shadow_pc), at step 9 of the bounded check
+     - not rerun
    * - ec_vpc.sv
      - ``assign in_flight = IN_FLIGHT_W'(valid_p3_i) + IN_FLIGHT_W'(valid_p2_i) + IN_FLIGHT_W'(valid_rt_i);``
      - ``assign in_flight = IN_FLIGHT_W'(valid_p3_i) + IN_FLIGHT_W'(valid_p2_i) + IN_FLIGHT_W'(valid_p2_i);`` (RT counted as P2)
