@@ -95,7 +95,8 @@ The harness ``ec_core_formal`` wires ec_prog_store, ec_pipe (with ec_vpc
 inside) and ec_shadow as the top level wires them. One load, PC, bank and
 clear drive both machines, as the two switch controller copies do without
 an upset. An independent model of the specification machine, written
-from the instruction set tables, and ghost registers (the PC and input
+from the instruction set tables (ec_spec_pkg, which the concurrent SVA
+twins also use), and ghost registers (the PC and input
 sample each slot saw in EX) give the invariants.
 
 Environment

@@ -1,8 +1,8 @@
 // Proof harness of echo-check: the program store, the pipeline with its
 // virtual PC and the checker, wired as the top level wires them, under free
-// inputs and the switch's and the store's rules. Ghost slot PCs and an
-// independent model of the specification machine give the invariants that
-// make "the checker never reports a mismatch" inductive.
+// inputs and the switch's and the store's rules. Ghost slot PCs and the
+// specification machine of ec_spec_pkg, independent of the design, give the
+// invariants that make "the checker never reports a mismatch" inductive.
 module ec_core_formal #(
     parameter ec_pkg::ec_cfg_t CFG = '{
         safe_out: {16'h8007, 16'h0106, 16'h7005, 16'h0004, 16'hff03, 16'h0002, 16'h0f01, 16'h5a00}
@@ -102,82 +102,6 @@ module ec_core_formal #(
   );
 
   // ---------------------------------------------------------------------------
-  // The specification machine, written from the instruction set tables
-  // ---------------------------------------------------------------------------
-  typedef struct packed {
-    ec_pkg::addr_t wa;
-    ec_pkg::data_t wd;
-    logic          zero;
-    ec_pkg::pc_t   target;
-  } spec_step_t;
-
-  function automatic logic spec_is_in(input ec_pkg::addr_t addr);
-    return (addr >= 5'd16) && (addr <= 5'd23);
-  endfunction
-
-  // R0-R15 at index 0-15, OUT0-OUT7 (addresses 24-31) at index 16-23.
-  function automatic ec_pkg::rf_idx_t spec_rf_index(input ec_pkg::addr_t addr);
-    return (addr < 5'd16) ? addr : addr - 5'd8;
-  endfunction
-
-  function automatic ec_pkg::data_t spec_alu(input logic [3:0] func, input ec_pkg::data_t operand,
-                                             input ec_pkg::imm_t imm);
-    ec_pkg::data_t simm;
-    logic [3:0] sh;
-    simm = {{4{imm[11]}}, imm};
-    sh   = imm[3:0];
-    case (func)
-      4'd0: return operand + simm;
-      4'd1: return operand - simm;
-      4'd2: return simm - operand;
-      4'd3: return operand & simm;
-      4'd4: return operand | simm;
-      4'd5: return operand ^ simm;
-      4'd6: return operand << sh;
-      4'd7: return operand >> sh;
-      4'd8: return ec_pkg::data_t'($signed(operand) >>> sh);
-      4'd9: return simm;
-      4'd10: return {imm, operand[3:0]};
-      4'd11: return ($signed(operand) < $signed(simm)) ? 16'd1 : 16'd0;
-      4'd12: return (operand < simm) ? 16'd1 : 16'd0;
-      4'd13: return ($signed(operand) < $signed(simm)) ? operand : simm;
-      4'd14: return ($signed(operand) > $signed(simm)) ? operand : simm;
-      default: return {15'd0, operand[sh]};
-    endcase
-  endfunction
-
-  // One step of the specification on a word: operand from the register file,
-  // or the slot's in-operand for an IN address.
-  function automatic spec_step_t spec_step(input ec_pkg::instr_t word, input ec_pkg::rf_vec_t rf,
-                                           input ec_pkg::data_t in_operand);
-    spec_step_t    step;
-    ec_pkg::addr_t ra;
-    ec_pkg::data_t operand;
-    ra          = word[16:12];
-    operand     = spec_is_in(ra) ? in_operand : rf[spec_rf_index(ra)];
-    step.wd     = spec_alu(word[25:22], operand, word[11:0]);
-    step.wa     = word[21:17];
-    step.zero   = (step.wd == '0);
-    step.target = word[31:26];
-    return step;
-  endfunction
-
-  // A write to an IN address is discarded.
-  function automatic ec_pkg::rf_vec_t spec_update(input ec_pkg::rf_vec_t rf, input logic valid,
-                                                  input ec_pkg::addr_t wa, input ec_pkg::data_t wd);
-    ec_pkg::rf_vec_t updated;
-    updated = rf;
-    if (valid && !spec_is_in(wa)) begin
-      updated[spec_rf_index(wa)] = wd;
-    end
-    return updated;
-  endfunction
-
-  function automatic ec_pkg::addr_t spec_ra(input ec_pkg::instr_t word);
-    return word[16:12];
-  endfunction
-
-  // ---------------------------------------------------------------------------
   // Environment: the switch's and the store's rules
   // ---------------------------------------------------------------------------
   // Formal-only first-cycle marker (initial values are honoured by the
@@ -251,8 +175,13 @@ module ec_core_formal #(
     return u_pipe.bank_q ? prog_bank1[at] : prog_bank0[at];
   endfunction
 
+  // The word fetched at a slot's PC reads an IN address.
+  function automatic logic slot_reads_input(input ec_pkg::pc_t at);
+    return ec_spec_pkg::spec_is_input(ec_spec_pkg::spec_read_addr(prog_word(at)));
+  endfunction
+
   assign ex_word = prog_word(u_pipe.pc_q);
-  assign ex_ra   = ex_word[16:12];
+  assign ex_ra   = ec_spec_pkg::spec_read_addr(ex_word);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -268,7 +197,7 @@ module ec_core_formal #(
       p3_pc_q         <= u_pipe.pc_q;
       p2_pc_q         <= p3_pc_q;
       rt_pc_q         <= p2_pc_q;
-      p3_in_q         <= in_sample_i[ex_ra[2:0]];
+      p3_in_q         <= in_sample_i[ec_spec_pkg::spec_input_index(ex_ra)];
       p2_in_q         <= p3_in_q;
       rt_in_q         <= p2_in_q;
       br_taken_exp_q  <= u_pipe.rt_q.valid && !u_pipe.br_taken_q && u_pipe.rt_q.zero;
@@ -279,26 +208,26 @@ module ec_core_formal #(
   // ---------------------------------------------------------------------------
   // Derived values of the invariants
   // ---------------------------------------------------------------------------
-  ec_pkg::pipe_slot_t p3;
-  ec_pkg::pipe_slot_t p2;
-  ec_pkg::pipe_slot_t rt;
-  ec_pkg::pc_t        pc;
-  logic               br_taken;
-  ec_pkg::pc_t        br_target;
-  ec_pkg::rf_vec_t    rf_rt;
-  ec_pkg::rf_vec_t    rf_p2;
-  ec_pkg::rf_vec_t    rf_p3;
-  spec_step_t         exp_rt;
-  spec_step_t         exp_p2;
-  spec_step_t         exp_p3;
-  ec_pkg::pc_t        in_flight;
-  ec_pkg::pc_t        vpc_spec;
-  ec_pkg::pc_t        next_retire_pc;
-  ec_pkg::pc_t        ivpc_reference;
-  ec_pkg::rf_vec_t    rf_ex;
-  spec_step_t         exp_ex;
-  ec_pkg::data_t      exp_ex_operand;
-  logic               checks_on;
+  ec_pkg::pipe_slot_t      p3;
+  ec_pkg::pipe_slot_t      p2;
+  ec_pkg::pipe_slot_t      rt;
+  ec_pkg::pc_t             pc;
+  logic                    br_taken;
+  ec_pkg::pc_t             br_target;
+  ec_pkg::rf_vec_t         rf_rt;
+  ec_pkg::rf_vec_t         rf_p2;
+  ec_pkg::rf_vec_t         rf_p3;
+  ec_spec_pkg::spec_step_t exp_rt;
+  ec_spec_pkg::spec_step_t exp_p2;
+  ec_spec_pkg::spec_step_t exp_p3;
+  ec_pkg::pc_t             vpc_spec;
+  ec_pkg::pc_t             next_retire_pc;
+  ec_pkg::pc_t             ivpc_reference;
+  ec_pkg::rf_vec_t         rf_ex;
+  ec_spec_pkg::spec_step_t exp_ex;
+  ec_pkg::data_t           exp_ex_operand;
+  ec_pkg::data_t           ex_in_sample;
+  logic                    checks_on;
 
   assign p3 = u_pipe.p3_q;
   assign p2 = u_pipe.p2_q;
@@ -311,17 +240,18 @@ module ec_core_formal #(
   // The reference's levels: RT reads the file, P2 the file updated by RT, P3
   // the file updated by RT and then P2.
   assign rf_rt = u_pipe.u_rf.mem_q;
-  assign rf_p2 = spec_update(rf_rt, rt.valid, rt.wa, rt.wd);
-  assign rf_p3 = spec_update(rf_p2, p2.valid, p2.wa, p2.wd);
-  assign exp_rt = spec_step(prog_word(rt_pc_q), rf_rt, rt.in_operand);
-  assign exp_p2 = spec_step(prog_word(p2_pc_q), rf_p2, p2.in_operand);
-  assign exp_p3 = spec_step(prog_word(p3_pc_q), rf_p3, p3.in_operand);
+  assign rf_p2 = ec_spec_pkg::spec_write(rf_rt, rt.valid, rt.wa, rt.wd);
+  assign rf_p3 = ec_spec_pkg::spec_write(rf_p2, p2.valid, p2.wa, p2.wd);
+  assign exp_rt = ec_spec_pkg::spec_execute(prog_word(rt_pc_q), rf_rt, rt.in_operand);
+  assign exp_p2 = ec_spec_pkg::spec_execute(prog_word(p2_pc_q), rf_p2, p2.in_operand);
+  assign exp_p3 = ec_spec_pkg::spec_execute(prog_word(p3_pc_q), rf_p3, p3.in_operand);
 
   // EX (level 4) reads the file updated by RT, P2 and then P3, or the input
   // sample for an IN address; this is what the three bypass muxes must give.
-  assign rf_ex = spec_update(rf_p3, p3.valid, p3.wa, p3.wd);
-  assign exp_ex = spec_step(ex_word, rf_ex, in_sample_i[ex_ra[2:0]]);
-  assign exp_ex_operand = spec_is_in(ex_ra) ? in_sample_i[ex_ra[2:0]] : rf_ex[spec_rf_index(ex_ra)];
+  assign rf_ex = ec_spec_pkg::spec_write(rf_p3, p3.valid, p3.wa, p3.wd);
+  assign ex_in_sample = in_sample_i[ec_spec_pkg::spec_input_index(ex_ra)];
+  assign exp_ex = ec_spec_pkg::spec_execute(ex_word, rf_ex, ex_in_sample);
+  assign exp_ex_operand = ec_spec_pkg::spec_operand(ex_ra, rf_ex, ex_in_sample);
 
   // BR (level 0) holds the branch the specification resolves for the slot
   // that retired in the cycle before.
@@ -338,10 +268,10 @@ module ec_core_formal #(
   end
 
   // Restated virtual PC and the reference's form.
-  assign in_flight = ec_pkg::pc_t'(p3.valid) + ec_pkg::pc_t'(p2.valid) + ec_pkg::pc_t'(rt.valid);
-  assign vpc_spec = br_taken ? br_target : pc - in_flight;
-  assign next_retire_pc = br_taken ? br_target :
-                          rt.valid ? rt_pc_q : p2.valid ? p2_pc_q : p3.valid ? p3_pc_q : pc;
+  assign vpc_spec = ec_spec_pkg::spec_vpc(br_taken, br_target, pc, p3.valid, p2.valid, rt.valid);
+  assign next_retire_pc = ec_spec_pkg::spec_next_retire_pc(
+      br_taken, br_target, pc, p3.valid, p3_pc_q, p2.valid, p2_pc_q, rt.valid, rt_pc_q
+  );
   assign ivpc_reference = br_taken ? br_target :
                           !p3.valid ? pc : !p2.valid ? pc - 6'd1 : !rt.valid ? pc - 6'd2 : pc - 6'd3;
 
@@ -420,11 +350,11 @@ module ec_core_formal #(
                p3.zero == exp_p3.zero && p3.target == exp_p3.target));
       // An IN read carries the sample it saw in EX.
       a_rt_in_operand :
-      assert (!rt.valid || !spec_is_in(spec_ra(prog_word(rt_pc_q))) || rt.in_operand == rt_in_q);
+      assert (!rt.valid || !slot_reads_input(rt_pc_q) || rt.in_operand == rt_in_q);
       a_p2_in_operand :
-      assert (!p2.valid || !spec_is_in(spec_ra(prog_word(p2_pc_q))) || p2.in_operand == p2_in_q);
+      assert (!p2.valid || !slot_reads_input(p2_pc_q) || p2.in_operand == p2_in_q);
       a_p3_in_operand :
-      assert (!p3.valid || !spec_is_in(spec_ra(prog_word(p3_pc_q))) || p3.in_operand == p3_in_q);
+      assert (!p3.valid || !slot_reads_input(p3_pc_q) || p3.in_operand == p3_in_q);
       // BR (level 0), which the reference's numbered invariants leave out:
       // taken and target are the specification's for the retired slot.
       a_br_level :
@@ -462,7 +392,7 @@ module ec_core_formal #(
   logic bubble_since_start_q;
   logic shadow_reads_in;
 
-  assign shadow_reads_in = spec_is_in(spec_ra(shadow_data));
+  assign shadow_reads_in = ec_spec_pkg::spec_is_input(ec_spec_pkg::spec_read_addr(shadow_data));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -9,7 +9,7 @@ depth 14
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS -DEC_FORMAL_IVPC_REFERENCE ec_pkg.sv ec_alu.sv ec_regarray.sv ec_vpc.sv ec_prog_store.sv ec_pipe.sv ec_shadow.sv ec_core_formal.sv --top ec_core_formal
+read_slang -DSYNTHESIS -DEC_FORMAL_IVPC_REFERENCE ec_pkg.sv ec_alu.sv ec_regarray.sv ec_vpc.sv ec_prog_store.sv ec_pipe.sv ec_shadow.sv ec_spec_pkg.sv ec_core_formal.sv --top ec_core_formal
 prep -top ec_core_formal
 
 # Paths are from the repository root, where make formal runs sby.
@@ -21,4 +21,5 @@ rtl/echo_check/ec_vpc.sv
 rtl/echo_check/ec_prog_store.sv
 rtl/echo_check/ec_pipe.sv
 rtl/echo_check/ec_shadow.sv
+formal/echo_check/sva/ec_spec_pkg.sv
 formal/echo_check/ec_core_formal.sv

@@ -116,39 +116,35 @@ module ec_check_sva (
   // ---------------------------------------------------------------------------
   // Evaluation counts
   // ---------------------------------------------------------------------------
-  // Simulation-only counters start from zero at time zero.
-  /* verilator lint_off PROCASSINIT */
-  int unsigned checked_cycles = 0;
-  int unsigned checked_retirements = 0;
-  int unsigned checked_in_flight = 0;
-  int unsigned disabled_cycles = 0;
-  /* verilator lint_on PROCASSINIT */
+  localparam int unsigned COUNT_RETIREMENTS = 0;
+  localparam int unsigned COUNT_IN_FLIGHT = 1;
+  localparam int unsigned NUM_COUNTS = 2;
 
-  // Out of reset since the edge before: gates the counters without using the
-  // asynchronous reset as data (the first cycle after a reset is not counted).
-  logic counting_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      counting_q <= 1'b0;
-    end else begin
-      counting_q <= 1'b1;
-    end
-  end
+  logic        [NUM_COUNTS-1:0] count_events;
+  int unsigned                  checked_cycles;
+  int unsigned                  disabled_cycles;
+  int unsigned                  counts          [NUM_COUNTS];
 
-  always_ff @(posedge clk_i) begin
-    if (counting_q && !upset_expected) begin
-      checked_cycles <= checked_cycles + 1;
-      if (retire_valid_i) checked_retirements <= checked_retirements + 1;
-      if (p3_valid_i || p2_valid_i || rt_valid_i) checked_in_flight <= checked_in_flight + 1;
-    end
-    if (counting_q && upset_expected) disabled_cycles <= disabled_cycles + 1;
-  end
+  assign count_events[COUNT_RETIREMENTS] = retire_valid_i;
+  assign count_events[COUNT_IN_FLIGHT]   = p3_valid_i || p2_valid_i || rt_valid_i;
+
+  ec_sva_count #(
+      .NUM_EVENTS(NUM_COUNTS)
+  ) u_count (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .upset_expected_i (upset_expected),
+      .events_i         (count_events),
+      .checked_cycles_o (checked_cycles),
+      .disabled_cycles_o(disabled_cycles),
+      .event_counts_o   (counts)
+  );
 
   final begin
     $display(
         "COVER sva %m: %0d cycles checked, %0d retirements compared, %0d with slots in flight, %0d cycles off for an expected upset",
-        checked_cycles, checked_retirements, checked_in_flight, disabled_cycles);
-    if (checked_retirements == 0) begin
+        checked_cycles, counts[COUNT_RETIREMENTS], counts[COUNT_IN_FLIGHT], disabled_cycles);
+    if (counts[COUNT_RETIREMENTS] == 0) begin
       $display("TEST FAILED: sva %m: no retirement was compared");
     end
   end

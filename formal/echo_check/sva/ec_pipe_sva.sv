@@ -47,11 +47,10 @@ module ec_pipe_sva (
   ec_pkg::addr_t ex_ra;
   logic          started_q;
 
-  assign ex_ra              = imem_data_i[ec_sva_spec_pkg::SPEC_RA_LSB+:ec_sva_spec_pkg::SPEC_RA_W];
+  assign ex_ra              = ec_spec_pkg::spec_read_addr(imem_data_i);
   assign ghost_ex.pc        = pc_i;
   assign ghost_ex.word      = imem_data_i;
-  // IN k is address 16 + k.
-  assign ghost_ex.in_sample = in_sample_i[3'(ex_ra-5'd16)];
+  assign ghost_ex.in_sample = in_sample_i[ec_spec_pkg::spec_input_index(ex_ra)];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -77,50 +76,47 @@ module ec_pipe_sva (
   // ---------------------------------------------------------------------------
   // Values the properties compare against
   // ---------------------------------------------------------------------------
-  ec_pkg::rf_vec_t             regs_rt;
-  ec_pkg::rf_vec_t             regs_p2;
-  ec_pkg::rf_vec_t             regs_p3;
-  ec_sva_spec_pkg::spec_step_t expect_rt;
-  ec_sva_spec_pkg::spec_step_t expect_p2;
-  ec_sva_spec_pkg::spec_step_t expect_p3;
-  ec_pkg::pc_t                 in_flight;
-  ec_pkg::pc_t                 vpc_spec;
-  ec_pkg::pc_t                 next_retire_pc;
-  logic                        rt_resolves_taken;
-  logic                        rt_reads_input;
-  logic                        p2_reads_input;
-  logic                        p3_reads_input;
+  ec_pkg::rf_vec_t         regs_rt;
+  ec_pkg::rf_vec_t         regs_p2;
+  ec_pkg::rf_vec_t         regs_p3;
+  ec_spec_pkg::spec_step_t expect_rt;
+  ec_spec_pkg::spec_step_t expect_p2;
+  ec_spec_pkg::spec_step_t expect_p3;
+  ec_pkg::pc_t             vpc_spec;
+  ec_pkg::pc_t             next_retire_pc;
+  logic                    rt_resolves_taken;
+  logic                    rt_reads_input;
+  logic                    p2_reads_input;
+  logic                    p3_reads_input;
 
   // The reference's levels: RT reads the file, P2 the file updated by RT,
   // P3 the file updated by RT and then by P2.
   assign regs_rt = rf_i;
-  assign regs_p2 = ec_sva_spec_pkg::spec_write(regs_rt, rt_i.valid, rt_i.wa, rt_i.wd);
-  assign regs_p3 = ec_sva_spec_pkg::spec_write(regs_p2, p2_i.valid, p2_i.wa, p2_i.wd);
-  assign expect_rt = ec_sva_spec_pkg::spec_execute(ghost_rt_q.word, regs_rt, rt_i.in_operand);
-  assign expect_p2 = ec_sva_spec_pkg::spec_execute(ghost_p2_q.word, regs_p2, p2_i.in_operand);
-  assign expect_p3 = ec_sva_spec_pkg::spec_execute(ghost_p3_q.word, regs_p3, p3_i.in_operand);
+  assign regs_p2 = ec_spec_pkg::spec_write(regs_rt, rt_i.valid, rt_i.wa, rt_i.wd);
+  assign regs_p3 = ec_spec_pkg::spec_write(regs_p2, p2_i.valid, p2_i.wa, p2_i.wd);
+  assign expect_rt = ec_spec_pkg::spec_execute(ghost_rt_q.word, regs_rt, rt_i.in_operand);
+  assign expect_p2 = ec_spec_pkg::spec_execute(ghost_p2_q.word, regs_p2, p2_i.in_operand);
+  assign expect_p3 = ec_spec_pkg::spec_execute(ghost_p3_q.word, regs_p3, p3_i.in_operand);
 
-  assign rt_reads_input = ec_sva_spec_pkg::spec_reads_input(
-      ghost_rt_q.word[ec_sva_spec_pkg::SPEC_RA_LSB+:ec_sva_spec_pkg::SPEC_RA_W]
-  );
-  assign p2_reads_input = ec_sva_spec_pkg::spec_reads_input(
-      ghost_p2_q.word[ec_sva_spec_pkg::SPEC_RA_LSB+:ec_sva_spec_pkg::SPEC_RA_W]
-  );
-  assign p3_reads_input = ec_sva_spec_pkg::spec_reads_input(
-      ghost_p3_q.word[ec_sva_spec_pkg::SPEC_RA_LSB+:ec_sva_spec_pkg::SPEC_RA_W]
-  );
+  assign rt_reads_input = ec_spec_pkg::spec_is_input(ec_spec_pkg::spec_read_addr(ghost_rt_q.word));
+  assign p2_reads_input = ec_spec_pkg::spec_is_input(ec_spec_pkg::spec_read_addr(ghost_p2_q.word));
+  assign p3_reads_input = ec_spec_pkg::spec_is_input(ec_spec_pkg::spec_read_addr(ghost_p3_q.word));
 
   // Restated virtual PC, and the PC of the next instruction to retire.
-  assign in_flight = ec_pkg::pc_t'(p3_i.valid) + ec_pkg::pc_t'(p2_i.valid)
-      + ec_pkg::pc_t'(rt_i.valid);
-  assign vpc_spec = br_taken_i ? br_target_i : pc_i - in_flight;
-  always_comb begin
-    if (br_taken_i) next_retire_pc = br_target_i;
-    else if (rt_i.valid) next_retire_pc = ghost_rt_q.pc;
-    else if (p2_i.valid) next_retire_pc = ghost_p2_q.pc;
-    else if (p3_i.valid) next_retire_pc = ghost_p3_q.pc;
-    else next_retire_pc = pc_i;
-  end
+  assign vpc_spec = ec_spec_pkg::spec_vpc(
+      br_taken_i, br_target_i, pc_i, p3_i.valid, p2_i.valid, rt_i.valid
+  );
+  assign next_retire_pc = ec_spec_pkg::spec_next_retire_pc(
+      br_taken_i,
+      br_target_i,
+      pc_i,
+      p3_i.valid,
+      ghost_p3_q.pc,
+      p2_i.valid,
+      ghost_p2_q.pc,
+      rt_i.valid,
+      ghost_rt_q.pc
+  );
 
   // RT retires a zero result: BR holds it as taken in the next cycle.
   assign rt_resolves_taken = rt_i.valid && !br_taken_i && rt_i.zero;
@@ -294,54 +290,60 @@ module ec_pipe_sva (
   // Evaluation counts: cycles in which a property's antecedent held, so a
   // reader can see the checks were not vacuous
   // ---------------------------------------------------------------------------
-  // Simulation-only counters start from zero at time zero.
+  localparam int unsigned COUNT_RT_LEVEL = 0;
+  localparam int unsigned COUNT_P2_LEVEL = 1;
+  localparam int unsigned COUNT_P3_LEVEL = 2;
+  localparam int unsigned COUNT_IN_OPERAND = 3;
+  localparam int unsigned COUNT_TAKEN = 4;
+  localparam int unsigned COUNT_DRAINED = 5;
+  localparam int unsigned COUNT_LOADS = 6;
+  localparam int unsigned NUM_COUNTS = 7;
+
+  logic        [NUM_COUNTS-1:0] count_events;
+  int unsigned                  checked_cycles;
+  int unsigned                  counts         [NUM_COUNTS];
+
+  // Consecutive stopped fetches up to the cycle before (simulation only).
   /* verilator lint_off PROCASSINIT */
-  int unsigned checked_cycles = 0;
-  int unsigned checked_rt_level = 0;
-  int unsigned checked_p2_level = 0;
-  int unsigned checked_p3_level = 0;
-  int unsigned checked_in_operand = 0;
-  int unsigned checked_taken = 0;
-  int unsigned checked_drained = 0;
-  int unsigned checked_loads = 0;
-  int unsigned stop_run = 0;
+  int unsigned                  stop_run = 0;
   /* verilator lint_on PROCASSINIT */
-
-  // Out of reset since the edge before: gates the counters without using the
-  // asynchronous reset as data (the first cycle after a reset is not counted).
-  logic counting_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      counting_q <= 1'b0;
-    end else begin
-      counting_q <= 1'b1;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
-    if (counting_q && !upset_expected) begin
-      checked_cycles <= checked_cycles + 1;
-      if (rt_i.valid) checked_rt_level <= checked_rt_level + 1;
-      if (p2_i.valid) checked_p2_level <= checked_p2_level + 1;
-      if (p3_i.valid) checked_p3_level <= checked_p3_level + 1;
-      if ((rt_i.valid && rt_reads_input) || (p2_i.valid && p2_reads_input)
-          || (p3_i.valid && p3_reads_input)) begin
-        checked_in_operand <= checked_in_operand + 1;
-      end
-      if (rt_resolves_taken) checked_taken <= checked_taken + 1;
-      if (stop_run >= 4) checked_drained <= checked_drained + 1;
-      if (load_i) checked_loads <= checked_loads + 1;
-    end
     stop_run <= fetch_stop_i ? stop_run + 1 : 0;
   end
+
+  assign count_events[COUNT_RT_LEVEL] = rt_i.valid;
+  assign count_events[COUNT_P2_LEVEL] = p2_i.valid;
+  assign count_events[COUNT_P3_LEVEL] = p3_i.valid;
+  assign count_events[COUNT_IN_OPERAND] = (rt_i.valid && rt_reads_input)
+      || (p2_i.valid && p2_reads_input) || (p3_i.valid && p3_reads_input);
+  assign count_events[COUNT_TAKEN] = rt_resolves_taken;
+  assign count_events[COUNT_DRAINED] = stop_run >= 4;
+  assign count_events[COUNT_LOADS] = load_i;
+
+  // Only the two-machine report gives the cycles stood down for an expected
+  // upset; the output is left open here on purpose.
+  /* verilator lint_off PINCONNECTEMPTY */
+  ec_sva_count #(
+      .NUM_EVENTS(NUM_COUNTS)
+  ) u_count (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .upset_expected_i (upset_expected),
+      .events_i         (count_events),
+      .checked_cycles_o (checked_cycles),
+      .disabled_cycles_o(),
+      .event_counts_o   (counts)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   final begin
     $display(
         "COVER sva %m: %0d cycles checked; level invariant on a valid slot: RT %0d, P2 %0d, P3 %0d",
-        checked_cycles, checked_rt_level, checked_p2_level, checked_p3_level);
+        checked_cycles, counts[COUNT_RT_LEVEL], counts[COUNT_P2_LEVEL], counts[COUNT_P3_LEVEL]);
     $display("COVER sva %m: in-operand %0d, taken branches resolved %0d, drained %0d, loads %0d",
-             checked_in_operand, checked_taken, checked_drained, checked_loads);
-    if (checked_rt_level == 0) begin
+             counts[COUNT_IN_OPERAND], counts[COUNT_TAKEN], counts[COUNT_DRAINED],
+             counts[COUNT_LOADS]);
+    if (counts[COUNT_RT_LEVEL] == 0) begin
       $display("TEST FAILED: sva %m: no valid RT slot was checked");
     end
   end

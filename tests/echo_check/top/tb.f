@@ -3,7 +3,8 @@ tests/echo_check/top/tb.vlt
 tests/echo_check/top/ec_top_if.sv
 tests/echo_check/top/ec_top_pkg.sv
 tests/echo_check/top/tb_echo_check.sv
-formal/echo_check/sva/ec_sva_spec_pkg.sv
+formal/echo_check/sva/ec_spec_pkg.sv
+formal/echo_check/sva/ec_sva_count.sv
 formal/echo_check/sva/ec_pipe_sva.sv
 formal/echo_check/sva/ec_pipe_sva_bind.sv
 formal/echo_check/sva/ec_check_sva.sv

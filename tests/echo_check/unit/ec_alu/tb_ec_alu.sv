@@ -44,10 +44,8 @@ module tb_ec_alu;
   ec_pkg::data_t result;
   logic zero;
 
-  int unsigned checks;
-  int unsigned errors;
-  int unsigned cycles;
   int unsigned func_checks[NUM_FUNCS];
+  ec_tb_pkg::ec_tb_report results = new(MAX_REPORTS);
 
   ec_alu u_dut (
       .func_i   (func),
@@ -57,16 +55,11 @@ module tb_ec_alu;
       .zero_o   (zero)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > WATCHDOG_CYCLES) begin
-      $display("TEST FAILED: watchdog after %0d cycles", cycles);
-      $fatal(1, "watchdog");
-    end
-  end
+  ec_tb_clock u_clock (
+      .run_i           (1'b1),
+      .watchdog_limit_i(WATCHDOG_CYCLES),
+      .clk_o           (clk)
+  );
 
   // Applies one vector, lets the combinational logic settle, compares.
   task automatic apply_and_check(int func_code, logic [15:0] op_value, logic [11:0] imm_value);
@@ -77,14 +70,19 @@ module tb_ec_alu;
     imm = imm_value;
     #1;
     expected = ec_alu_model_pkg::alu_model(func_code, op_value, imm_value);
-    checks += 2;
+    results.checks += 2;
     func_checks[func_code]++;
     if (result !== expected || zero !== (expected == 16'h0000)) begin
-      errors++;
-      if (errors <= MAX_REPORTS) begin
-        $display("ERROR func %0d operand %h imm %h: result %h zero %b, expected %h zero %b",
-                 func_code, op_value, imm_value, result, zero, expected, expected == 16'h0000);
-      end
+      results.error($sformatf(
+                    "func %0d operand %h imm %h: result %h zero %b, expected %h zero %b",
+                    func_code,
+                    op_value,
+                    imm_value,
+                    result,
+                    zero,
+                    expected,
+                    expected == 16'h0000
+                    ));
     end
   endtask
 
@@ -111,9 +109,6 @@ module tb_ec_alu;
   initial begin
     int seed;
     process stimulus;
-    checks = 0;
-    errors = 0;
-    cycles = 0;
     foreach (func_checks[k]) func_checks[k] = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     stimulus = process::self();
@@ -158,17 +153,10 @@ module tb_ec_alu;
 
     for (int func_code = 0; func_code < NUM_FUNCS; func_code++) begin
       if (func_checks[func_code] == 0) begin
-        errors++;
-        $display("ERROR function %0d never checked", func_code);
+        results.error($sformatf("function %0d never checked", func_code));
       end
     end
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED: %0d checks, seed %0d", checks, seed);
-    end else begin
-      $display("TEST FAILED: %0d errors in %0d checks, seed %0d", errors, checks, seed);
-      $fatal(1, "ec_alu mismatches");
-    end
-    $finish;
+    results.finish($sformatf(", seed %0d", seed));
   end
 
 endmodule

@@ -93,9 +93,6 @@ module tb_ec_out_ports;
 
   ec_out_ports_model_pkg::out_ports_model model[NUM_DUTS];
 
-  int unsigned checks;
-  int unsigned errors;
-  int unsigned edge_count;
   int unsigned watchdog_limit;
   bit armed;
   longint last_edge_time;
@@ -124,14 +121,19 @@ module tb_ec_out_ports;
   int unsigned cov_reset_edges[4];
   int unsigned cov_out_changes;
 
-  initial begin
-    clk = 1'b0;
-    forever #HALF_PERIOD clk = ~clk;
-  end
+  ec_tb_clock #(
+      .HALF_PERIOD(HALF_PERIOD)
+  ) u_clock (
+      .run_i           (1'b1),
+      .watchdog_limit_i(watchdog_limit),
+      .clk_o           (clk)
+  );
 
+  ec_tb_pkg::ec_tb_report results = new(MAX_REPORTS);
+
+  // The error line names the clock edge and time of the failing check.
   function automatic void report(string message);
-    errors++;
-    if (errors <= MAX_REPORTS) $display("ERROR edge %0d t=%0t: %s", edge_count, $time, message);
+    results.error($sformatf("edge %0d t=%0t: %s", u_clock.cycle_count, $time, message));
   endfunction
 
   function automatic ec_pkg::out_vec_t dut_out(int dut);
@@ -151,11 +153,6 @@ module tb_ec_out_ports;
   // same time step is compared with the new expected value.
   always @(posedge clk) begin
     last_edge_time = $time;
-    edge_count++;
-    if (edge_count > watchdog_limit) begin
-      $display("TEST FAILED: watchdog after %0d cycles", edge_count);
-      $fatal(1, "watchdog");
-    end
     if (armed) begin
       if (rst_n !== 1'b1) begin
         if (write_enable || safe) cov_ignored_in_reset++;
@@ -188,7 +185,7 @@ module tb_ec_out_ports;
     name = dut_name(dut);
     now = dut_out(dut);
     expected = model[dut].expected();
-    checks++;
+    results.checks++;
     cov_out_changes++;
     if ($time != last_edge_time && $time != last_fall_time) begin
       report($sformatf("%s: out_o moved between edges to %h (upset %0b)", name, now, upset_in_flight
@@ -223,14 +220,14 @@ module tb_ec_out_ports;
       copies_t copies;
       name = $sformatf("%s, %s", where, dut_name(dut));
       expected = model[dut].expected();
-      checks++;
+      results.checks++;
       if (dut_out(dut) !== expected) begin
         report($sformatf("%s: out_o %h, expected %h", name, dut_out(dut), expected));
       end
       if (check_copies) begin
         copies = dut_copies(dut);
         for (int copy = 0; copy < NUM_COPIES; copy++) begin
-          checks++;
+          results.checks++;
           if (copies[copy] !== expected) begin
             report($sformatf("%s: copy %0d %h, expected %h", name, copy, copies[copy], expected));
           end
@@ -263,7 +260,7 @@ module tb_ec_out_ports;
         if (dut == active_upset.dut && copy == active_upset.copy) begin
           mask[active_upset.port][active_upset.bit_index] = 1'b1;
         end
-        checks++;
+        results.checks++;
         if (copies[copy] !== (expected ^ mask)) begin
           report($sformatf("%s: copy %0d %h, expected %h", name, copy, copies[copy], expected ^ mask
                  ));
@@ -317,7 +314,7 @@ module tb_ec_out_ports;
     wait_to(DRIVE_OFFSET);
     apply(op);
     if (do_upset) begin
-      errors_before = errors;
+      errors_before = results.errors;
       wait_to($urandom_range(EVENT_LAST_OFFSET, EVENT_FIRST_OFFSET));
       inject_upset(upset);
       #1;
@@ -333,7 +330,7 @@ module tb_ec_out_ports;
       // Masked: the pins never left the model; repaired: every copy holds
       // the voted value after the one edge.
       check_all("one edge after an upset", 1'b1);
-      if (errors == errors_before) begin
+      if (results.errors == errors_before) begin
         cov_upsets_masked++;
         cover_upset(upset, op);
         if (back_to_back) cov_upset_back_to_back++;
@@ -403,7 +400,7 @@ module tb_ec_out_ports;
   // Reset values straight from the configured SAFE_OUT tables, port by port.
   function automatic void check_safe_tables();
     for (int port = 0; port < NOUT; port++) begin
-      checks += 2;
+      results.checks += 2;
       if (out_default[port] !== SAFE_DEFAULT[port]) begin
         report($sformatf(
                "default CFG port %0d in reset: %h, expected SAFE_OUT %h",
@@ -541,9 +538,6 @@ module tb_ec_out_ports;
     int back_to_back_upsets;
     bit previous_upset;
     process stimulus;
-    checks = 0;
-    errors = 0;
-    edge_count = 0;
     armed = 1'b0;
     upset_in_flight = 1'b0;
     last_edge_time = 0;
@@ -557,10 +551,8 @@ module tb_ec_out_ports;
     // in the next cycle for a failed repair.
     if (!$value$plusargs("back_to_back_upsets=%d", back_to_back_upsets)) back_to_back_upsets = 0;
     // Directed part, two sweeps of two cycles per bit, the random cycles
-    // and up to four cycles a reset, with margin.
-    if (!$value$plusargs("watchdog=%d", watchdog_limit)) begin
-      watchdog_limit = 2 * random_cycles + 8 * NUM_DUTS * NUM_COPIES * NOUT * DATA_W + 1000;
-    end
+    // and up to four cycles a reset, with margin (+watchdog=N overrides it).
+    watchdog_limit = 2 * random_cycles + 8 * NUM_DUTS * NUM_COPIES * NOUT * DATA_W + 1000;
     stimulus = process::self();
     stimulus.srandom(seed);
     $display("tb_ec_out_ports: seed %0d, %0d random cycles, upsets %0d%%, resets %0d per mille",
@@ -625,13 +617,7 @@ module tb_ec_out_ports;
         cov_resets == 0 || cov_reset_lost_write == 0 || cov_ignored_in_reset == 0) begin
       report("traffic missed a cover point");
     end
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED: %0d checks over %0d cycles, seed %0d", checks, edge_count, seed);
-    end else begin
-      $display("TEST FAILED: %0d errors in %0d checks, seed %0d", errors, checks, seed);
-      $fatal(1, "ec_out_ports mismatches");
-    end
-    $finish;
+    results.finish($sformatf(" over %0d cycles, seed %0d", u_clock.cycle_count, seed));
   end
 
 endmodule

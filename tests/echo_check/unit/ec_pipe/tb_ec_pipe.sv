@@ -52,8 +52,13 @@ module tb_ec_pipe;
       .vpc_o       (vpc)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  int unsigned watchdog_limit;
+
+  ec_tb_clock u_clock (
+      .run_i           (1'b1),
+      .watchdog_limit_i(watchdog_limit),
+      .clk_o           (clk)
+  );
 
   function automatic int unsigned plusarg_or(string name, int unsigned fallback);
     int unsigned value;
@@ -61,22 +66,12 @@ module tb_ec_pipe;
     return fallback;
   endfunction
 
-  // Cycle watchdog, independent of the main loop.
-  initial begin : watchdog
-    int unsigned limit;
-    limit = plusarg_or("cycles", DEFAULT_CYCLES) + WATCHDOG_MARGIN;
-    repeat (limit) @(posedge clk);
-    $display("TEST FAILED: watchdog after %0d cycles", limit);
-    $fatal(1, "watchdog");
-  end
-
   ec_pipe_gen_pkg::ec_pipe_rng rng;
   ec_pipe_gen_pkg::ec_pipe_prog_gen gen;
   ec_pipe_gen_pkg::ec_pipe_stim stim;
   ec_pipe_model_pkg::ec_pipe_model model;
 
-  int unsigned checks;
-  int unsigned errors;
+  ec_tb_pkg::ec_tb_report results = new(MAX_REPORTS);
   int unsigned retirements;
   int unsigned timing_errors;
   int unsigned stall_cycles;
@@ -84,20 +79,6 @@ module tb_ec_pipe;
   bit started;
   bit in_reset;
   bit verbose;
-
-  function automatic void fail_check(int unsigned cycle, string what, logic [31:0] expected,
-                                     logic [31:0] got);
-    errors++;
-    if (errors <= MAX_REPORTS) begin
-      $display("ERROR cycle %0d: %s: expected 0x%0h, got 0x%0h", cycle, what, expected, got);
-    end
-  endfunction
-
-  function automatic void check_equal(int unsigned cycle, string what, logic [31:0] expected,
-                                      logic [31:0] got);
-    checks++;
-    if (got !== expected) fail_check(cycle, what, expected, got);
-  endfunction
 
   function automatic void rewrite_bank(bit which);
     gen.generate_bank();
@@ -111,8 +92,8 @@ module tb_ec_pipe;
   // Register file against the model: an observation only.
   function automatic void check_regs(int unsigned cycle);
     for (int unsigned entry = 0; entry < ec_pkg::RF_DEPTH; entry++) begin
-      check_equal(cycle, $sformatf("register file entry %0d", entry), 32'(model.regs[entry]),
-                  32'(u_dut.u_rf.mem_q[entry]));
+      results.check_equal(cycle, $sformatf("register file entry %0d", entry),
+                          32'(u_dut.u_rf.mem_q[entry]), 32'(model.regs[entry]));
     end
   endfunction
 
@@ -132,10 +113,10 @@ module tb_ec_pipe;
       model.reset();
       started = 1'b0;
       stall_cycles = 0;
-      check_equal(cycle, "retire valid in reset", 32'(0), 32'(retire.valid));
-      check_equal(cycle, "vpc in reset", 32'(0), 32'(vpc));
-      check_equal(cycle, "fetch address in reset", 32'(0), 32'(imem_addr));
-      check_equal(cycle, "fetch bank in reset", 32'(0), 32'(imem_bank));
+      results.check_equal(cycle, "retire valid in reset", 32'(retire.valid), 32'(0));
+      results.check_equal(cycle, "vpc in reset", 32'(vpc), 32'(0));
+      results.check_equal(cycle, "fetch address in reset", 32'(imem_addr), 32'(0));
+      results.check_equal(cycle, "fetch bank in reset", 32'(imem_bank), 32'(0));
       check_regs(cycle);
       return;
     end
@@ -145,16 +126,16 @@ module tb_ec_pipe;
       $display("TEST FAILED: bench fetch schedule left a fetch behind at cycle %0d", cycle);
       $fatal(1, "bench schedule");
     end
-    check_equal(cycle, "vpc", 32'(model.pc), 32'(vpc));
-    check_equal(cycle, "fetch bank", 32'(model.bank), 32'(imem_bank));
+    results.check_equal(cycle, "vpc", 32'(vpc), 32'(model.pc));
+    results.check_equal(cycle, "fetch bank", 32'(imem_bank), 32'(model.bank));
     // A fetch this cycle reads the word after every slot still in flight.
     if (model.in_flight.size() != 0 && model.in_flight[$].cycle == cycle) begin
       fetch_pc = model.pc + ec_pkg::pc_t'(model.in_flight.size() - 1);
-      check_equal(cycle, "fetch address", 32'(fetch_pc), 32'(imem_addr));
+      results.check_equal(cycle, "fetch address", 32'(imem_addr), 32'(fetch_pc));
     end
     check_regs(cycle);
     expect_retire = model.retires_in(cycle);
-    check_equal(cycle, "retire valid", 32'(expect_retire), 32'(retire.valid));
+    results.check_equal(cycle, "retire valid", 32'(retire.valid), 32'(expect_retire));
     if (expect_retire && retire.valid !== 1'b1) timing_errors++;
     if (!expect_retire && retire.valid !== 1'b0) timing_errors++;
     if (expect_retire) begin
@@ -166,11 +147,13 @@ module tb_ec_pipe;
                  step.fetch_cycle, step.wa, step.wd, step.taken ? " taken" : "");
       end
       if (retire.valid === 1'b1) begin
-        check_equal(cycle, $sformatf("retire wa (pc %0d)", step.pc), 32'(step.wa), 32'(retire.wa));
-        check_equal(cycle, $sformatf("retire wd (pc %0d)", step.pc), 32'(step.wd), 32'(retire.wd));
+        results.check_equal(cycle, $sformatf("retire wa (pc %0d)", step.pc), 32'(retire.wa),
+                            32'(step.wa));
+        results.check_equal(cycle, $sformatf("retire wd (pc %0d)", step.pc), 32'(retire.wd),
+                            32'(step.wd));
         if (step.reads_in) begin
-          check_equal(cycle, $sformatf("retire in_operand (pc %0d)", step.pc), 32'(step.in_operand),
-                      32'(retire.in_operand));
+          results.check_equal(cycle, $sformatf("retire in_operand (pc %0d)", step.pc),
+                              32'(retire.in_operand), 32'(step.in_operand));
         end
       end
     end else if (started && !cycle_stim.fetch_stop) begin
@@ -264,8 +247,7 @@ module tb_ec_pipe;
     $display("ec_pipe bench: seed %0d, %0d cycles, stop_rate %0d, load_rate %0d, %0d resets", seed,
              num_cycles, stim.stop_rate, stim.load_rate, num_resets);
 
-    checks = 0;
-    errors = 0;
+    watchdog_limit = num_cycles + WATCHDOG_MARGIN;
     retirements = 0;
     timing_errors = 0;
     stall_cycles = 0;
@@ -315,29 +297,23 @@ module tb_ec_pipe;
       rst_n = !cycle_stim.reset_active;
       @(negedge clk);
       evaluate(cycle, cycle_stim);
-      if (errors >= MAX_REPORTS) break;
+      if (results.errors >= MAX_REPORTS) break;
     end
 
     cover_ok = report_cover();
     $display("checks %0d, errors %0d, retirements %0d, closed-form checks %0d in %0d segments",
-             checks, errors, retirements, model.formula_checked, model.segments);
+             results.checks, results.errors, retirements, model.formula_checked, model.segments);
     if (model.formula_errors != 0) begin
       $display("ERROR: %0d retirements off the closed form s + (n-1) + 3 + 4B",
                model.formula_errors);
     end
     if (!cover_ok) $display("ERROR: a cover point was never hit");
-    passed = errors == 0 && timing_errors == 0 && model.formula_errors == 0 && checks != 0 &&
-        retirements != 0 && model.formula_checked != 0 && cover_ok;
+    passed = results.errors == 0 && timing_errors == 0 && model.formula_errors == 0 &&
+        results.checks != 0 && retirements != 0 && model.formula_checked != 0 && cover_ok;
     // The target counts only when every retirement of the run matched.
     if (passed)
       $display("%s exact on %0d retirements (make test)", TARGET_TEXT, model.formula_checked);
-    if (passed) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1, "ec_pipe bench failed");
-    end
+    results.finish($sformatf(", seed %0d", seed), passed);
   end
 
 endmodule

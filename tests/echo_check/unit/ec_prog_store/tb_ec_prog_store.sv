@@ -24,9 +24,6 @@ module tb_ec_prog_store;
   logic guard_pending;
   logic guard_pending_bank;
 
-  int unsigned checks;
-  int unsigned errors;
-  int unsigned cycles;
   int unsigned accepted_writes;
   int unsigned dropped_writes;
   int unsigned back_to_back_drops;
@@ -56,20 +53,19 @@ module tb_ec_prog_store;
       .guard_pending_bank_i(guard_pending_bank)
   );
 
-  initial clk = 1'b0;
-  always #10 clk = ~clk;
+  ec_tb_clock #(
+      .HALF_PERIOD(10)
+  ) u_clock (
+      .run_i           (1'b1),
+      .watchdog_limit_i(WATCHDOG_CYCLES),
+      .clk_o           (clk)
+  );
 
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > WATCHDOG_CYCLES) begin
-      $display("TEST FAILED: watchdog after %0d cycles", cycles);
-      $fatal(1, "watchdog");
-    end
-  end
+  ec_tb_pkg::ec_tb_report results = new(MAX_REPORTS);
 
+  // The error line names the cycle and time of the failing check.
   function automatic void report(string message);
-    errors++;
-    if (errors <= MAX_REPORTS) $display("ERROR cycle %0d t=%0t: %s", cycles, $time, message);
+    results.error($sformatf("cycle %0d t=%0t: %s", u_clock.cycle_count, $time, message));
   endfunction
 
   // The guard of the specification: a write is dropped when its bank is
@@ -111,7 +107,7 @@ module tb_ec_prog_store;
   function automatic void check_port(string name, logic bank, ec_pkg::pc_t addr,
                                      ec_pkg::instr_t data, string where);
     if (!model_known[bank][addr]) return;
-    checks++;
+    results.checks++;
     if (data !== model_store[bank][addr]) begin
       report($sformatf(
              "%s: port %s bank %0d addr %0d read %h, expected %h",
@@ -129,7 +125,7 @@ module tb_ec_prog_store;
     check_port("A", a_bank, a_addr, a_data, where);
     check_port("B", b_bank, b_addr, b_data, where);
     if (model_err_known) begin
-      checks++;
+      results.checks++;
       if (prog_err !== model_err) begin
         report($sformatf("%s: prog_err_o %b, expected %b", where, prog_err, model_err));
       end
@@ -200,7 +196,7 @@ module tb_ec_prog_store;
     model_err_known = 1'b1;
     last_dropped = 1'b0;
     #1;
-    checks++;
+    results.checks++;
     if (prog_err !== 1'b0) report("prog_err_o not cleared by reset in the same time step");
     @(negedge clk);
     rst_n = 1'b1;
@@ -223,7 +219,7 @@ module tb_ec_prog_store;
     end
     one_cycle(1'b0, 1'b0, '0, '0);
     one_cycle(1'b0, 1'b0, '0, '0);
-    checks++;
+    results.checks++;
     if (pulses != length) begin
       report($sformatf("burst of %0d dropped writes gave %0d cycles of prog_err_o", length, pulses
              ));
@@ -233,9 +229,6 @@ module tb_ec_prog_store;
   initial begin
     int seed;
     process stimulus;
-    checks = 0;
-    errors = 0;
-    cycles = 0;
     accepted_writes = 0;
     dropped_writes = 0;
     back_to_back_drops = 0;
@@ -342,13 +335,7 @@ module tb_ec_prog_store;
     if (dropped_writes == 0 || back_to_back_drops == 0 || drop_reason_pending == 0) begin
       report("traffic missed a guard case");
     end
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED: %0d checks, seed %0d", checks, seed);
-    end else begin
-      $display("TEST FAILED: %0d errors in %0d checks, seed %0d", errors, checks, seed);
-      $fatal(1, "ec_prog_store mismatches");
-    end
-    $finish;
+    results.finish($sformatf(", seed %0d", seed));
   end
 
 endmodule

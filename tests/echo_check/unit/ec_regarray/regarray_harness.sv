@@ -26,8 +26,6 @@ module regarray_harness #(
   logic [NUM_READ-1:0][IDX_W-1:0] raddr;
   logic [NUM_READ-1:0][WIDTH-1:0] rdata;
 
-  int unsigned checks;
-  int unsigned errors;
   int unsigned read_during_write;
   int unsigned clear_over_write;
   int unsigned out_of_range_writes;
@@ -54,12 +52,19 @@ module regarray_harness #(
       .rdata_o(rdata)
   );
 
+  // Each configuration counts, limits and labels its own errors.
+  ec_tb_pkg::ec_tb_report results = new(MAX_REPORTS);
+
   function automatic void report(string message);
-    errors++;
-    if (errors <= MAX_REPORTS) begin
-      $display("ERROR [DEPTH %0d WIDTH %0d NUM_READ %0d HAS_RESET %0d] t=%0t: %s", DEPTH, WIDTH,
-               NUM_READ, HAS_RESET, $time, message);
-    end
+    results.error($sformatf(
+                  "[DEPTH %0d WIDTH %0d NUM_READ %0d HAS_RESET %0d] t=%0t: %s",
+                  DEPTH,
+                  WIDTH,
+                  NUM_READ,
+                  HAS_RESET,
+                  $time,
+                  message
+                  ));
   endfunction
 
   function automatic void model_to_reset_values();
@@ -95,7 +100,7 @@ module regarray_harness #(
       if (index >= DEPTH) expected = '0;
       else if (!model_known[index]) continue;
       else expected = model_mem[index];
-      checks++;
+      results.checks++;
       if (rdata[port] !== expected) begin
         report(
             $sformatf(
@@ -209,8 +214,6 @@ module regarray_harness #(
 
   initial begin
     process stimulus;
-    checks = 0;
-    errors = 0;
     read_during_write = 0;
     clear_over_write = 0;
     out_of_range_writes = 0;
@@ -284,7 +287,7 @@ module regarray_harness #(
     end
     if (HAS_RESET && clear_over_write == 0) report("clear over write was not reached");
     $display("regarray DEPTH %0d WIDTH %0d NUM_READ %0d HAS_RESET %0d: %0d checks, %0d errors,",
-             DEPTH, WIDTH, NUM_READ, HAS_RESET, checks, errors);
+             DEPTH, WIDTH, NUM_READ, HAS_RESET, results.checks, results.errors);
     $display("  read during write %0d, clear over write %0d, out-of-range writes %0d, resets %0d",
              read_during_write, clear_over_write, out_of_range_writes, resets);
     done = 1'b1;

@@ -24,21 +24,15 @@ module tb_ec_regarray;
   localparam logic [RF_DEPTH-1:0][RF_WIDTH-1:0] RF_RESET_B = make_reset_value(16'h1E87);
 
   logic clk;
-  int seed;
-  int unsigned cycles;
+  int   seed;
 
-  initial begin
-    clk = 1'b0;
-    forever #(PERIOD / 2) clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > WATCHDOG_CYCLES) begin
-      $display("TEST FAILED: watchdog after %0d cycles", cycles);
-      $fatal(1, "watchdog");
-    end
-  end
+  ec_tb_clock #(
+      .HALF_PERIOD(PERIOD / 2)
+  ) u_clock (
+      .run_i           (1'b1),
+      .watchdog_limit_i(WATCHDOG_CYCLES),
+      .clk_o           (clk)
+  );
 
   regarray_harness #(
       .DEPTH      (RF_DEPTH),
@@ -86,23 +80,21 @@ module tb_ec_regarray;
       .seed_i(seed)
   );
 
+  // The verdict over the four configurations, each of which must have checked.
   initial begin
-    int unsigned checks;
-    int unsigned errors;
-    cycles = 0;
+    ec_tb_pkg::ec_tb_report results;
+    // The harnesses report their own errors; this object only sums them.
+    results = new(1);
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     $display("tb_ec_regarray: seed %0d", seed);
     wait (u_rf_shape.done && u_bank_shape.done && u_three_read.done && u_one_read.done);
-    checks = u_rf_shape.checks + u_bank_shape.checks + u_three_read.checks + u_one_read.checks;
-    errors = u_rf_shape.errors + u_bank_shape.errors + u_three_read.errors + u_one_read.errors;
-    if (errors == 0 && checks > 0 && u_rf_shape.checks > 0 && u_bank_shape.checks > 0 &&
-        u_three_read.checks > 0 && u_one_read.checks > 0) begin
-      $display("TEST PASSED: %0d checks, seed %0d", checks, seed);
-    end else begin
-      $display("TEST FAILED: %0d errors in %0d checks, seed %0d", errors, checks, seed);
-      $fatal(1, "ec_regarray mismatches");
-    end
-    $finish;
+    results.checks = u_rf_shape.results.checks + u_bank_shape.results.checks +
+        u_three_read.results.checks + u_one_read.results.checks;
+    results.errors = u_rf_shape.results.errors + u_bank_shape.results.errors +
+        u_three_read.results.errors + u_one_read.results.errors;
+    results.finish($sformatf(", seed %0d", seed),
+                   u_rf_shape.results.checks > 0 && u_bank_shape.results.checks > 0 &&
+                   u_three_read.results.checks > 0 && u_one_read.results.checks > 0);
   end
 
 endmodule

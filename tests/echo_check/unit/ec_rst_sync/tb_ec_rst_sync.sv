@@ -18,9 +18,6 @@ module tb_ec_rst_sync;
   logic rst_n_in;
   logic rst_n_out[NUM_DUTS];
 
-  int unsigned checks;
-  int unsigned errors;
-  int unsigned cycles;
   int unsigned releases_seen[NUM_DUTS];
   int unsigned glitches;
   bit armed;
@@ -45,22 +42,13 @@ module tb_ec_rst_sync;
       .rst_no(rst_n_out[1])
   );
 
-  initial begin
-    clk = 1'b0;
-    wait (clock_running);
-    forever begin
-      #(PERIOD / 2) clk = 1'b1;
-      #(PERIOD / 2) clk = 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > WATCHDOG_CYCLES) begin
-      $display("TEST FAILED: watchdog after %0d cycles", cycles);
-      $fatal(1, "watchdog");
-    end
-  end
+  ec_tb_clock #(
+      .HALF_PERIOD(PERIOD / 2)
+  ) u_clock (
+      .run_i           (clock_running),
+      .watchdog_limit_i(WATCHDOG_CYCLES),
+      .clk_o           (clk)
+  );
 
   // The model counts edges with blocking assignments, so it is updated
   // before the design's flops change in the same time step.
@@ -76,9 +64,12 @@ module tb_ec_rst_sync;
 
   always @(posedge rst_n_in) edges_since_release = 0;
 
+  // Built when the stimulus starts; the monitors touch it only once armed.
+  ec_tb_pkg::ec_tb_report results;
+
+  // The error line names the time of the failing check.
   function automatic void report(string message);
-    errors++;
-    if (errors <= MAX_REPORTS) $display("ERROR t=%0t: %s", $time, message);
+    results.error($sformatf("t=%0t: %s", $time, message));
   endfunction
 
   // Every transition of an output is checked where it happens: a rise only
@@ -87,7 +78,7 @@ module tb_ec_rst_sync;
   for (genvar dut = 0; dut < NUM_DUTS; dut++) begin : g_monitor
     always @(posedge rst_n_out[dut]) begin
       if (armed) begin
-        checks++;
+        results.checks++;
         releases_seen[dut]++;
         if ($time != last_edge_time || rst_n_in !== 1'b1 || edges_since_release != STAGES_OF[dut])
         begin
@@ -101,7 +92,7 @@ module tb_ec_rst_sync;
     end
     always @(negedge rst_n_out[dut]) begin
       if (armed) begin
-        checks++;
+        results.checks++;
         if ($time != last_fall_time) begin
           report($sformatf("STAGES=%0d rst_no fell without rst_ni falling", STAGES_OF[dut]));
         end
@@ -113,7 +104,7 @@ module tb_ec_rst_sync;
     for (int dut = 0; dut < NUM_DUTS; dut++) begin
       logic expected;
       expected = (rst_n_in === 1'b1) && (edges_since_release >= STAGES_OF[dut]);
-      checks++;
+      results.checks++;
       if (rst_n_out[dut] !== expected) begin
         report($sformatf(
                "STAGES=%0d %s: rst_no %b, expected %b (rst_ni %b, edges %0d)",
@@ -143,9 +134,7 @@ module tb_ec_rst_sync;
     int seed;
     int start_in_reset;
     process stimulus;
-    checks = 0;
-    errors = 0;
-    cycles = 0;
+    results = new(MAX_REPORTS);
     glitches = 0;
     armed = 1'b0;
     clock_running = 1'b0;
@@ -227,14 +216,13 @@ module tb_ec_rst_sync;
     end
     $display("COVER releases STAGES=%0d %0d, STAGES=%0d %0d, glitches %0d", STAGES_OF[0],
              releases_seen[0], STAGES_OF[1], releases_seen[1], glitches);
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED: %0d checks, releases %0d/%0d, glitches %0d, seed %0d", checks,
-               releases_seen[0], releases_seen[1], glitches, seed);
-    end else begin
-      $display("TEST FAILED: %0d errors in %0d checks, seed %0d", errors, checks, seed);
-      $fatal(1, "ec_rst_sync mismatches");
-    end
-    $finish;
+    results.finish($sformatf(
+                   ", releases %0d/%0d, glitches %0d, seed %0d",
+                   releases_seen[0],
+                   releases_seen[1],
+                   glitches,
+                   seed
+                   ));
   end
 
 endmodule

@@ -64,19 +64,19 @@ module tb_ec_shadow;
       .out_data_o (out_data)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  int unsigned watchdog_limit;
+
+  ec_tb_clock u_clock (
+      .run_i           (1'b1),
+      .watchdog_limit_i(watchdog_limit),
+      .clk_o           (clk)
+  );
 
   ec_shadow_tb_pkg::spec_machine ref_machine;  // what the pipeline retires
   ec_shadow_tb_pkg::spec_machine chk_machine;  // what the checker holds
   ec_shadow_tb_pkg::program_gen gen;
 
-  int unsigned cycle_count;
-  int unsigned watchdog_limit;
-  int unsigned n_checks;
-  int unsigned n_errors;
+  int unsigned cycle_count;  // cycles the bench has stepped through
   int unsigned gap_left;
   bit [15:0] safe_values[8];
 
@@ -107,31 +107,17 @@ module tb_ec_shadow;
   bit last_taken;
   bit [5:0] last_pc;
 
-  always @(posedge clk) begin
-    if (cycle_count > watchdog_limit) begin
-      $display("TEST FAILED: watchdog, %0d cycles", cycle_count);
-      $fatal(1, "watchdog");
-    end
-  end
+  // The run ends at the tenth error.
+  ec_tb_pkg::ec_tb_report results = new(MAX_ERRORS, 1'b1);
 
   task automatic report_error(input string msg);
-    n_errors++;
-    $display("ERROR cycle %0d: %s", cycle_count, msg);
-    if (n_errors >= MAX_ERRORS) begin
-      $display("TEST FAILED: %0d errors", n_errors);
-      $fatal(1, "too many errors");
-    end
-  endtask
-
-  task automatic check_equal(input string what, input logic [31:0] got, input logic [31:0] want);
-    n_checks++;
-    if (got !== want) report_error($sformatf("%s: expected 0x%0h, got 0x%0h", what, want, got));
+    results.error($sformatf("cycle %0d: %s", cycle_count, msg));
   endtask
 
   task automatic check_file();
     for (int i = 0; i < ec_shadow_tb_pkg::NUM_RF; i++) begin
-      check_equal($sformatf("register file entry %0d", i), 32'(dut.u_rf.mem_q[i]),
-                  32'(chk_machine.regs[i]));
+      results.check_equal(cycle_count, $sformatf("register file entry %0d", i),
+                          32'(dut.u_rf.mem_q[i]), 32'(chk_machine.regs[i]));
     end
   endtask
 
@@ -189,22 +175,26 @@ module tb_ec_shadow;
     exp_we = agree && ec_shadow_tb_pkg::addr_is_out(chk_wa);
     predicted = {1'b0, exp_pc, exp_wd, exp_wa};
 
-    check_equal("mismatch_o.switch_mismatch", 32'(mismatch.switch_mismatch), 32'd0);
-    check_equal("mismatch_o.wa_mismatch", 32'(mismatch.wa_mismatch), 32'(exp_wa));
-    check_equal("mismatch_o.wd_mismatch", 32'(mismatch.wd_mismatch), 32'(exp_wd));
+    results.check_equal(cycle_count, "mismatch_o.switch_mismatch", 32'(mismatch.switch_mismatch),
+                        32'd0);
+    results.check_equal(cycle_count, "mismatch_o.wa_mismatch", 32'(mismatch.wa_mismatch),
+                        32'(exp_wa));
+    results.check_equal(cycle_count, "mismatch_o.wd_mismatch", 32'(mismatch.wd_mismatch),
+                        32'(exp_wd));
     // The PC after reset and before the first load is not specified, but a
     // load cycle never counts the PC compare, whatever the PC holds.
     if (chk_machine.pc_known || stim.load) begin
-      check_equal("mismatch_o.pc_mismatch", 32'(mismatch.pc_mismatch), 32'(exp_pc));
+      results.check_equal(cycle_count, "mismatch_o.pc_mismatch", 32'(mismatch.pc_mismatch),
+                          32'(exp_pc));
     end
     if (chk_machine.pc_known) begin
-      check_equal("imem_addr_o", 32'(imem_addr), 32'(chk_machine.pc));
-      check_equal("imem_bank_o", 32'(imem_bank), 32'(chk_machine.bank));
+      results.check_equal(cycle_count, "imem_addr_o", 32'(imem_addr), 32'(chk_machine.pc));
+      results.check_equal(cycle_count, "imem_bank_o", 32'(imem_bank), 32'(chk_machine.bank));
     end
-    check_equal("out_we_o", 32'(out_we), 32'(exp_we));
+    results.check_equal(cycle_count, "out_we_o", 32'(out_we), 32'(exp_we));
     if (exp_we) begin
-      check_equal("out_idx_o", 32'(out_idx), 32'(chk_wa[2:0]));
-      check_equal("out_data_o", 32'(out_data), 32'(chk_result));
+      results.check_equal(cycle_count, "out_idx_o", 32'(out_idx), 32'(chk_wa[2:0]));
+      results.check_equal(cycle_count, "out_data_o", 32'(out_data), 32'(chk_result));
       cov_checked_out++;
     end
     check_file();
@@ -360,7 +350,7 @@ module tb_ec_shadow;
     ref_machine.reset();
     chk_machine.reset();
     check_file();
-    check_equal("out_we_o in reset", 32'(out_we), 32'd0);
+    results.check_equal(cycle_count, "out_we_o in reset", 32'(out_we), 32'd0);
     repeat ($urandom_range(
         1, 3
     )) begin
@@ -391,7 +381,8 @@ module tb_ec_shadow;
   task automatic expect_silent_after_load(input bit [5:0] entry_pc, input string what);
     bit [3:0] predicted;
     int unsigned stream_len;
-    check_equal($sformatf("%s: imem_addr_o after the load", what), 32'(imem_addr), 32'(entry_pc));
+    results.check_equal(cycle_count, $sformatf("%s: imem_addr_o after the load", what),
+                        32'(imem_addr), 32'(entry_pc));
     if (!ref_machine.same_as(chk_machine) || ref_machine.pc != entry_pc)
       report_error($sformatf("bench: %s: models apart after the load", what));
     gap_left   = 0;
@@ -805,15 +796,7 @@ module tb_ec_shadow;
         end
       end
     end
-    $display("CHECKS %0d over %0d cycles", n_checks, cycle_count);
-    if (n_checks == 0) report_error("no check was made");
-    if (n_errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED: %0d errors", n_errors);
-      $fatal(1, "test failed");
-    end
+    results.finish($sformatf(" over %0d cycles, seed %0d", cycle_count, seed));
   end
 
 endmodule

@@ -59,17 +59,17 @@ module tb_ec_switch_ctrl;
       .status_o      (status)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  int unsigned watchdog_limit;
+
+  ec_tb_clock u_clock (
+      .run_i           (1'b1),
+      .watchdog_limit_i(watchdog_limit),
+      .clk_o           (clk)
+  );
 
   ec_switch_model_pkg::switch_model model;
 
   int unsigned cycle_count;  // index of the current cycle (rising edges so far)
-  int unsigned watchdog_limit;
-  int unsigned n_checks;
-  int unsigned n_errors;
   bit checking;
 
   // Reset control.
@@ -97,25 +97,23 @@ module tb_ec_switch_ctrl;
   int unsigned cov_reset_in_state[4];
   int unsigned cov_reset_before_edge, cov_reset_after_edge;
 
-  always @(posedge clk) begin
-    if (cycle_count > watchdog_limit) begin
-      $display("TEST FAILED: watchdog, %0d cycles", cycle_count);
-      $fatal(1, "watchdog");
-    end
-  end
+  // The run ends at the tenth error.
+  ec_tb_pkg::ec_tb_report results = new(MAX_ERRORS, 1'b1);
 
   task automatic report_error(input string msg);
-    n_errors++;
-    $display("ERROR cycle %0d (model %s, switch cycle %0d, reset %0b): %s", cycle_count,
-             model.state.name(), model.cycle_in_switch, !rst_n, msg);
-    if (n_errors >= MAX_ERRORS) begin
-      $display("TEST FAILED: %0d errors", n_errors);
-      $fatal(1, "too many errors");
-    end
+    results.error($sformatf(
+                  "cycle %0d (model %s, switch cycle %0d, reset %0b): %s",
+                  cycle_count,
+                  model.state.name(),
+                  model.cycle_in_switch,
+                  !rst_n,
+                  msg
+                  ));
   endtask
 
+  // Its own compare: the error line also names the model state at the failure.
   task automatic check_equal(input string what, input logic [31:0] got, input logic [31:0] want);
-    n_checks++;
+    results.checks++;
     if (got !== want) report_error($sformatf("%s: expected 0x%0h, got 0x%0h", what, want, got));
   endtask
 
@@ -530,15 +528,8 @@ module tb_ec_switch_ctrl;
     $display(
         "TARGET ec_switch_ctrl cfg_ack_o latency: worst %0d cycles over %0d switches (make test)",
         worst_latency, n_acked);
-    $display("CHECKS %0d over %0d cycles", n_checks, cycle_count);
-    if (n_checks == 0 || n_acked == 0) report_error("no check was made");
-    if (n_errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED: %0d errors", n_errors);
-      $fatal(1, "test failed");
-    end
+    if (n_acked == 0) report_error("no switch was acknowledged, so no latency was checked");
+    results.finish($sformatf(" over %0d cycles, seed %0d", cycle_count, seed));
   end
 
 endmodule

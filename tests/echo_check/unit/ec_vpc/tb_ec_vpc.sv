@@ -16,10 +16,8 @@ module tb_ec_vpc;
   logic valid_rt;
   ec_pkg::pc_t vpc;
 
-  int unsigned checks;
-  int unsigned errors;
-  int unsigned cycles;
   int unsigned wrap_checks;
+  ec_tb_pkg::ec_tb_report results = new(MAX_REPORTS);
 
   ec_vpc u_dut (
       .pc_i       (pc),
@@ -31,16 +29,11 @@ module tb_ec_vpc;
       .vpc_o      (vpc)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > WATCHDOG_CYCLES) begin
-      $display("TEST FAILED: watchdog after %0d cycles", cycles);
-      $fatal(1, "watchdog");
-    end
-  end
+  ec_tb_clock u_clock (
+      .run_i           (1'b1),
+      .watchdog_limit_i(WATCHDOG_CYCLES),
+      .clk_o           (clk)
+  );
 
   // The restated virtual PC in integer arithmetic: the BR target when BR is
   // taken, else pc minus the number of valid slots in flight, modulo 64.
@@ -63,23 +56,26 @@ module tb_ec_vpc;
     #1;
     valid_count = int'(combo[0]) + int'(combo[1]) + int'(combo[2]);
     expected = expected_vpc(pc_value, combo[3], target_value, valid_count);
-    checks++;
+    results.checks++;
     if (!combo[3] && pc_value < valid_count) wrap_checks++;
     if (vpc !== ec_pkg::pc_t'(expected)) begin
-      errors++;
-      if (errors <= MAX_REPORTS) begin
-        $display("ERROR pc %0d taken %b target %0d valid p3 %b p2 %b rt %b: vpc %0d, expected %0d",
-                 pc_value, combo[3], target_value, combo[2], combo[1], combo[0], vpc, expected);
-      end
+      results.error($sformatf(
+                    "pc %0d taken %b target %0d valid p3 %b p2 %b rt %b: vpc %0d, expected %0d",
+                    pc_value,
+                    combo[3],
+                    target_value,
+                    combo[2],
+                    combo[1],
+                    combo[0],
+                    vpc,
+                    expected
+                    ));
     end
   endtask
 
   initial begin
     int seed;
     process stimulus;
-    checks = 0;
-    errors = 0;
-    cycles = 0;
     wrap_checks = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     stimulus = process::self();
@@ -104,18 +100,8 @@ module tb_ec_vpc;
                       int'($urandom_range(15, 0)));
     end
 
-    if (wrap_checks == 0) begin
-      errors++;
-      $display("ERROR no wrap-around case was checked");
-    end
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED: %0d checks (%0d across the wrap), seed %0d", checks, wrap_checks,
-               seed);
-    end else begin
-      $display("TEST FAILED: %0d errors in %0d checks, seed %0d", errors, checks, seed);
-      $fatal(1, "ec_vpc mismatches");
-    end
-    $finish;
+    if (wrap_checks == 0) results.error("no wrap-around case was checked");
+    results.finish($sformatf(" (%0d across the wrap), seed %0d", wrap_checks, seed));
   end
 
 endmodule
