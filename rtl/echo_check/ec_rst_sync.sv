@@ -1,6 +1,7 @@
 // echo-check reset synchronizer: asserts asynchronously, releases after
 // STAGES rising edges so the release meets recovery and removal at every
-// flop of the block.
+// flop of the block. Three chains and a 2-of-3 vote, so one upset in a
+// chain flop can neither reset the block nor hold it in reset.
 module ec_rst_sync #(
     parameter int unsigned STAGES = 2
 ) (
@@ -9,29 +10,42 @@ module ec_rst_sync #(
     output logic rst_no
 );
 
-  logic [STAGES-1:0] sync_q;
+  localparam int unsigned COPIES = 3;
 
-  // A chain of STAGES flops cleared by the raw reset; a one walks in from
-  // the bottom after the raw reset is released.
-  if (STAGES == 1) begin : gen_single
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        sync_q <= '0;
-      end else begin
-        sync_q <= 1'b1;
+  logic [COPIES-1:0][STAGES-1:0] sync_q;
+  logic [COPIES-1:0]             chain_out;
+
+  // Each chain: STAGES flops cleared by the raw reset; a one walks in from
+  // the bottom after the raw reset is released. The chains are identical,
+  // so synthesis would merge them; keep preserves all three.
+  for (genvar c = 0; c < COPIES; c++) begin : gen_copy
+    if (STAGES == 1) begin : gen_single
+      (* keep *)
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          sync_q[c] <= '0;
+        end else begin
+          sync_q[c] <= 1'b1;
+        end
+      end
+    end else begin : gen_chain
+      (* keep *)
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          sync_q[c] <= '0;
+        end else begin
+          sync_q[c] <= {sync_q[c][STAGES-2:0], 1'b1};
+        end
       end
     end
-  end else begin : gen_chain
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        sync_q <= '0;
-      end else begin
-        sync_q <= {sync_q[STAGES-2:0], 1'b1};
-      end
-    end
+    assign chain_out[c] = sync_q[c][STAGES-1];
   end
 
-  assign rst_no = sync_q[STAGES-1];
+  // All three chains clear together and release at the same edge, so the
+  // vote changes monotonically and cannot glitch; a single chain that an
+  // upset has moved is outvoted and refills within STAGES edges.
+  assign rst_no = (chain_out[0] & chain_out[1]) | (chain_out[1] & chain_out[2])
+      | (chain_out[0] & chain_out[2]);
 
 `ifndef SYNTHESIS
   // Set by the raw reset without waiting for an edge, cleared by the next

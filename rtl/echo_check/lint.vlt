@@ -17,3 +17,7 @@ lint_off -rule SYNCASYNCNET -file "*/ec_rst_sync.sv" -match "*sync_q*"
 // The raw reset is sampled as data only by the synchronizer's assertions
 // (its assert-then-hold and release checks); no logic uses it as data.
 lint_off -rule SYNCASYNCNET -file "*/echo_check.sv" -match "*rst_ni*"
+
+// The synchronized reset is sampled only by the top level's assertions, in
+// their disable iff clause; no logic uses it as data.
+lint_off -rule SYNCASYNCNET -file "*/echo_check.sv" -match "*rst_sync_n*"

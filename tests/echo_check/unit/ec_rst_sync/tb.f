@@ -1,3 +1,4 @@
+tests/echo_check/unit/ec_rst_sync/tb_waivers.vlt
 rtl/echo_check/ec_pkg.sv
 rtl/echo_check/ec_rst_sync.sv
 tests/echo_check/common/ec_tb_pkg.sv
