@@ -33,6 +33,7 @@ module ec_core_formal #(
   ec_pkg::instr_t                               pipe_data;
   ec_pkg::retire_t                              pipe_retire;
   ec_pkg::pc_t                                  pipe_vpc;
+  logic                                         pipe_br_taken;
   logic                                         shadow_bank;
   ec_pkg::pc_t                                  shadow_addr;
   ec_pkg::instr_t                               shadow_data;
@@ -76,7 +77,8 @@ module ec_core_formal #(
       .imem_data_i (pipe_data),
       .in_sample_i (in_sample_i),
       .retire_o    (pipe_retire),
-      .vpc_o       (pipe_vpc)
+      .vpc_o       (pipe_vpc),
+      .br_taken_o  (pipe_br_taken)
   );
 
   // One switch request drives both machines: the two switch copies agree
@@ -95,6 +97,7 @@ module ec_core_formal #(
       .imem_data_i(shadow_data),
       .retire_i   (pipe_retire),
       .vpc_i      (pipe_vpc),
+      .br_taken_i (pipe_br_taken),
       .mismatch_o (shadow_mismatch),
       .out_we_o   (shadow_out_we),
       .out_idx_o  (shadow_out_idx),
@@ -322,6 +325,8 @@ module ec_core_formal #(
 `ifdef EC_FORMAL_SHADOW_PC
       // The checker's PC is the virtual PC in every cycle.
       a_shadow_pc : assert (u_shadow.pc_q == pipe_vpc);
+      // The checker resolves the same branch BR holds.
+      a_shadow_taken : assert (u_shadow.taken_q == u_pipe.br_taken_q);
 `endif
 
 `ifdef EC_FORMAL_LEVELS

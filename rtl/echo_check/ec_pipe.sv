@@ -17,7 +17,8 @@ module ec_pipe #(
     input  ec_pkg::instr_t  imem_data_i,
     input  ec_pkg::in_vec_t in_sample_i,
     output ec_pkg::retire_t retire_o,
-    output ec_pkg::pc_t     vpc_o
+    output ec_pkg::pc_t     vpc_o,
+    output logic            br_taken_o
 );
 
   // ---------------------------------------------------------------------------
@@ -156,6 +157,8 @@ module ec_pipe #(
   assign retire_o.wa         = rt_q.wa;
   assign retire_o.wd         = rt_q.wd;
   assign retire_o.zero       = rt_q.zero;
+  // BR's taken flag goes to the checker, which resolves the same branch.
+  assign br_taken_o          = br_taken_q;
   assign retire_o.in_operand = rt_q.in_operand;
 
   assign rf_we               = retire_o.valid && ec_pkg::is_writable(rt_q.wa);

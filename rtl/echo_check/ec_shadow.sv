@@ -16,6 +16,7 @@ module ec_shadow #(
     input  ec_pkg::instr_t                               imem_data_i,
     input  ec_pkg::retire_t                              retire_i,
     input  ec_pkg::pc_t                                  vpc_i,
+    input  logic                                         br_taken_i,
     output ec_pkg::fault_cause_t                         mismatch_o,
     output logic                                         out_we_o,
     output logic                 [ec_pkg::OUT_IDX_W-1:0] out_idx_o,
@@ -28,6 +29,7 @@ module ec_shadow #(
   ec_pkg::pc_t                                                     pc_d;
   logic                                                            bank_q;
   logic                                                            bank_d;
+  logic                                                            taken_q;
 
   ec_pkg::instr_fields_t                                           instr;
   logic                  [RF_READ_PORTS-1:0][ec_pkg::RF_IDX_W-1:0] rf_raddr;
@@ -72,11 +74,24 @@ module ec_shadow #(
   assign data_differs = result != retire_i.wd;
   assign zero_differs = result_zero != retire_i.zero;
 
+  // The checker resolves each branch it agrees on, as BR does one cycle
+  // after RT. BR's taken flag is the one pipeline flop whose upset could
+  // replay or skip a stretch of program with vpc still equal to the
+  // checker's PC (a spurious redirect to the PC the checker holds), so it
+  // is compared with the checker's own, as part of the PC compare.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= 1'b0;
+    end else begin
+      taken_q <= agree && result_zero;
+    end
+  end
+
   always_comb begin
     mismatch                 = '0;
     mismatch.wa_mismatch     = retire_i.valid && (instr.wa != retire_i.wa);
     mismatch.wd_mismatch     = retire_i.valid && (data_differs || zero_differs);
-    mismatch.pc_mismatch     = !load_i && (pc_q != vpc_i);
+    mismatch.pc_mismatch     = !load_i && ((pc_q != vpc_i) || (taken_q != br_taken_i));
     mismatch.switch_mismatch = 1'b0;
   end
 

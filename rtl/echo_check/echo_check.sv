@@ -31,6 +31,7 @@ module echo_check #(
   ec_pkg::instr_t                                 pipe_data;
   ec_pkg::retire_t                                pipe_retire;
   ec_pkg::pc_t                                    pipe_vpc;
+  logic                                           pipe_br_taken;
   logic                                           pipe_fetch_stop;
 
   // Checker and its store port B.
@@ -133,7 +134,8 @@ module echo_check #(
       .imem_data_i (pipe_data),
       .in_sample_i (in_sample_q),
       .retire_o    (pipe_retire),
-      .vpc_o       (pipe_vpc)
+      .vpc_o       (pipe_vpc),
+      .br_taken_o  (pipe_br_taken)
   );
 
   // ---------------------------------------------------------------------------
@@ -153,6 +155,7 @@ module echo_check #(
       .imem_data_i(shadow_data),
       .retire_i   (pipe_retire),
       .vpc_i      (pipe_vpc),
+      .br_taken_i (pipe_br_taken),
       .mismatch_o (shadow_mismatch),
       .out_we_o   (shadow_out_we),
       .out_idx_o  (shadow_out_idx),

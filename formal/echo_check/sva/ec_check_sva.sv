@@ -10,6 +10,8 @@ module ec_check_sva (
     input logic                                                               retire_valid_i,
     input ec_pkg::pc_t                                                        pipe_vpc_i,
     input ec_pkg::pc_t                                                        shadow_pc_i,
+    input logic                                                               pipe_br_taken_i,
+    input logic                                                               shadow_taken_i,
     input ec_pkg::rf_vec_t                                                    pipe_rf_i,
     input ec_pkg::rf_vec_t                                                    shadow_rf_i,
     input logic                                                               pipe_bank_i,
@@ -86,6 +88,12 @@ module ec_check_sva (
   assert property (shadow_pc_i == pipe_vpc_i)
   else $error("a_shadow_pc: checker pc %0d, vpc %0d", $sampled(shadow_pc_i),
               $sampled(pipe_vpc_i));
+
+  // The checker resolves the same branch BR holds.
+  a_shadow_taken :
+  assert property (shadow_taken_i == pipe_br_taken_i)
+  else $error("a_shadow_taken: checker taken %0b, BR taken %0b", $sampled(shadow_taken_i),
+              $sampled(pipe_br_taken_i));
 
   a_rf_equal :
   assert property (shadow_rf_i == pipe_rf_i)

@@ -8,6 +8,8 @@ bind echo_check ec_check_sva u_check_sva (
     .retire_valid_i   (pipe_retire.valid),
     .pipe_vpc_i       (pipe_vpc),
     .shadow_pc_i      (u_shadow.pc_q),
+    .pipe_br_taken_i  (u_pipe.br_taken_q),
+    .shadow_taken_i   (u_shadow.taken_q),
     .pipe_rf_i        (u_pipe.u_rf.mem_q),
     .shadow_rf_i      (u_shadow.u_rf.mem_q),
     .pipe_bank_i      (u_pipe.bank_q),

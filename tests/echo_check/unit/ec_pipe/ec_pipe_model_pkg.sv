@@ -54,6 +54,10 @@ package ec_pipe_model_pkg;
     ec_pkg::data_t regs[ec_pkg::RF_DEPTH];
     ec_pkg::instr_t mem[ec_pkg::NBANKS][ec_pkg::PROG_DEPTH];
     ec_pkg::ec_cfg_t cfg;
+    // BR: a taken branch sits there in the cycle after a retirement whose
+    // result is zero; nothing else puts one there.
+    local bit br_taken;
+    local bit retired_taken;  // this cycle's retirement had a zero result
 
     // Fetch schedule: fetched, not yet retired or squashed, oldest first.
     fetch_t in_flight[$];
@@ -193,8 +197,10 @@ package ec_pipe_model_pkg;
     // Reset, load, program store
     // -------------------------------------------------------------------------
     function void reset();
-      pc   = '0;
+      pc = '0;
       bank = 1'b0;
+      br_taken = 1'b0;
+      retired_taken = 1'b0;
       clear_regs();
       in_flight.delete();
       history.delete();
@@ -232,6 +238,9 @@ package ec_pipe_model_pkg;
     // before the retirement of that cycle is taken.
     function void begin_cycle(int unsigned cycle, bit fetch_stop, ec_pkg::in_vec_t in_sample);
       fetch_t fetch;
+      // Last cycle's retirement moves on to BR, whatever fetch does now.
+      br_taken = retired_taken;
+      retired_taken = 1'b0;
       if (fetch_stop) begin
         segment_open = 1'b0;
         if (in_flight.size() != 0) hits.stop_cycles_with_slots++;
@@ -250,6 +259,11 @@ package ec_pipe_model_pkg;
       fetch.in_sample = in_sample;
       fetch.in_segment = segment_open;
       in_flight.push_back(fetch);
+    endfunction
+
+    // BR holds a taken branch in the cycle begin_cycle was last called for.
+    function bit br_holds_taken();
+      return br_taken;
     endfunction
 
     // The oldest fetch retires FILL_LATENCY cycles after its EX cycle.
@@ -282,6 +296,7 @@ package ec_pipe_model_pkg;
       operand = step.reads_in ? step.in_operand : regs[entry_of(fields.ra)];
       step.wd = alu(int'(fields.func), operand, fields.imm);
       step.taken = step.wd == '0;
+      retired_taken = step.taken;
       update_cover(step, fields);
       if (!addr_is_in(fields.wa)) regs[entry_of(fields.wa)] = step.wd;
       pc = step.taken ? fields.target : pc + ec_pkg::pc_t'(1);

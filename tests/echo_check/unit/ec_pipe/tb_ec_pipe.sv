@@ -1,7 +1,7 @@
 // Unit bench of ec_pipe: random programs, input samples, fetch stops, loads
 // and resets against a class model of the unpipelined machine. Checks every
-// retirement (valid, address, data, in-operand, cycle), vpc, the fetch bank
-// and address, and the register file in every cycle.
+// retirement (valid, address, data, in-operand, cycle), and vpc, BR's taken
+// flag, the fetch bank and address and the register file in every cycle.
 module tb_ec_pipe;
 
   // A distinctive reset value per output port.
@@ -29,6 +29,7 @@ module tb_ec_pipe;
   ec_pkg::in_vec_t in_sample;
   ec_pkg::retire_t retire;
   ec_pkg::pc_t vpc;
+  logic br_taken;
 
   // The program store: two banks, read combinationally at (bank, pc).
   ec_pkg::instr_t store_mem[ec_pkg::NBANKS][ec_pkg::PROG_DEPTH];
@@ -49,7 +50,8 @@ module tb_ec_pipe;
       .imem_data_i (imem_data),
       .in_sample_i (in_sample),
       .retire_o    (retire),
-      .vpc_o       (vpc)
+      .vpc_o       (vpc),
+      .br_taken_o  (br_taken)
   );
 
   int unsigned watchdog_limit;
@@ -76,6 +78,14 @@ module tb_ec_pipe;
   int unsigned timing_errors;
   int unsigned stall_cycles;
   int unsigned rewrites;
+  // BR taken-flag checks: all, expected high, and expected low in the first
+  // cycle out of reset or after a load.
+  int unsigned taken_flag_checks;
+  int unsigned taken_flag_high;
+  int unsigned taken_flag_low_after_reset;
+  int unsigned taken_flag_low_after_load;
+  bit reset_last_cycle;
+  bit load_last_cycle;
   bit started;
   bit in_reset;
   bit verbose;
@@ -87,6 +97,17 @@ module tb_ec_pipe;
       model.write_word(which, addr, gen.words[addr]);
     end
     rewrites++;
+  endfunction
+
+  // BR's taken flag against the model: high exactly in the cycle after a
+  // retirement whose result is zero, low in every other cycle.
+  function automatic void check_br_taken(int unsigned cycle, bit expect_taken, bit after_reset,
+                                         bit after_load);
+    results.check_equal(cycle, "BR taken flag", 32'(br_taken), 32'(expect_taken));
+    taken_flag_checks++;
+    if (expect_taken) taken_flag_high++;
+    if (!expect_taken && after_reset) taken_flag_low_after_reset++;
+    if (!expect_taken && after_load) taken_flag_low_after_load++;
   endfunction
 
   // Register file against the model: an observation only.
@@ -117,11 +138,17 @@ module tb_ec_pipe;
       results.check_equal(cycle, "vpc in reset", 32'(vpc), 32'(0));
       results.check_equal(cycle, "fetch address in reset", 32'(imem_addr), 32'(0));
       results.check_equal(cycle, "fetch bank in reset", 32'(imem_bank), 32'(0));
+      check_br_taken(cycle, 1'b0, 1'b0, 1'b0);
       check_regs(cycle);
+      reset_last_cycle = 1'b1;
+      load_last_cycle  = 1'b0;
       return;
     end
     in_reset = 1'b0;
     model.begin_cycle(cycle, cycle_stim.fetch_stop, cycle_stim.in_sample);
+    check_br_taken(cycle, model.br_holds_taken(), reset_last_cycle, load_last_cycle);
+    reset_last_cycle = 1'b0;
+    load_last_cycle  = cycle_stim.load;
     if (model.schedule_broken(cycle)) begin
       $display("TEST FAILED: bench fetch schedule left a fetch behind at cycle %0d", cycle);
       $fatal(1, "bench schedule");
@@ -203,6 +230,10 @@ module tb_ec_pipe;
     $display("cover resets in mid-run             %0d", cov.resets);
     $display("cover resets with valid slots       %0d", cov.resets_with_slots);
     $display("cover bank rewrites                 %0d", rewrites);
+    $display("COVER ec_pipe BR taken flag checked %0d cycles, high in %0d", taken_flag_checks,
+             taken_flag_high);
+    $display("COVER ec_pipe BR taken flag low in the cycle after a reset %0d, after a load %0d",
+             taken_flag_low_after_reset, taken_flag_low_after_load);
     for (int func = 0; func < ec_pipe_model_pkg::NUM_FUNCS; func++) begin
       $display("cover ALU function %2d               %0d", func, cov.funcs[func]);
       if (cov.funcs[func] == 0) missing = 1'b1;
@@ -214,6 +245,8 @@ module tb_ec_pipe;
     if (cov.squashed_slots == 0 || cov.squashed_out_writes == 0) missing = 1'b1;
     if (cov.stop_cycles_with_slots == 0) missing = 1'b1;
     if (cov.loads_with_clear == 0 || cov.loads_without_clear == 0) missing = 1'b1;
+    if (taken_flag_high == 0 || taken_flag_low_after_reset == 0) missing = 1'b1;
+    if (taken_flag_low_after_load == 0) missing = 1'b1;
     return !missing;
   endfunction
 
@@ -252,6 +285,12 @@ module tb_ec_pipe;
     timing_errors = 0;
     stall_cycles = 0;
     rewrites = 0;
+    taken_flag_checks = 0;
+    taken_flag_high = 0;
+    taken_flag_low_after_reset = 0;
+    taken_flag_low_after_load = 0;
+    reset_last_cycle = 1'b0;
+    load_last_cycle = 1'b0;
     started = 1'b0;
     in_reset = 1'b0;
     rewrite_bank(1'b0);

@@ -12,9 +12,10 @@ package ec_shadow_tb_pkg;
     INJ_DROP  = 2,
     INJ_EXTRA = 3,
     INJ_PC    = 4,
-    INJ_ZERO  = 5
+    INJ_ZERO  = 5,
+    INJ_BR    = 6
   } inject_kind_e;
-  localparam int unsigned NUM_KINDS = 6;
+  localparam int unsigned NUM_KINDS = 7;
 
   function automatic string kind_name(int unsigned kind);
     case (kind)
@@ -23,7 +24,9 @@ package ec_shadow_tb_pkg;
       INJ_DROP: return "dropped-retirement";
       INJ_EXTRA: return "extra-retirement";
       INJ_ZERO: return "zero-flag";
-      default: return "vpc-corruption";
+      INJ_PC: return "vpc-corruption";
+      INJ_BR: return "br-taken-flag";
+      default: return "unknown";
     endcase
   endfunction
 

@@ -1,8 +1,8 @@
 // Unit bench of ec_shadow: correct retirement streams from an independent
-// model of the unpipelined machine, single corruptions (write address, write
-// data, zero flag, dropped or extra retirement, virtual PC) whose cause bits
-// and cycle are predicted by a model of the checker's compare rules, and
-// directed load cycles with a PC difference, where the PC compare does not count.
+// model of the unpipelined machine and of BR's taken flag, single corruptions
+// (write address, write data, zero flag, dropped or extra retirement, virtual
+// PC, BR taken flag) whose cause bits and cycle a model of the checker's
+// compare rules predicts, and load cycles where the PC compare does not count.
 module tb_ec_shadow;
   // A distinctive safe value per port, so a wrong index or a missed clear shows.
   localparam ec_pkg::ec_cfg_t TB_CFG = '{
@@ -10,6 +10,8 @@ module tb_ec_shadow;
   };
   localparam int unsigned MAX_ERRORS = 10;
   localparam int unsigned DETECT_WINDOW = 12;
+  // Correct cycles a BR-flag injection may wait for BR to be taken (or empty).
+  localparam int unsigned BR_WAIT_LIMIT = 60;
 
   typedef struct packed {
     logic        retire_valid;
@@ -18,6 +20,7 @@ module tb_ec_shadow;
     logic        zero;
     logic [15:0] in_operand;
     logic [5:0]  vpc;
+    logic        br_taken;
     logic        load;
     logic [5:0]  load_pc;
     logic        load_bank;
@@ -35,6 +38,7 @@ module tb_ec_shadow;
   ec_pkg::instr_t imem_data;
   ec_pkg::retire_t retire;
   ec_pkg::pc_t vpc;
+  logic br_taken;
   ec_pkg::fault_cause_t mismatch;
   logic out_we;
   logic [2:0] out_idx;
@@ -58,6 +62,7 @@ module tb_ec_shadow;
       .imem_data_i(imem_data),
       .retire_i   (retire),
       .vpc_i      (vpc),
+      .br_taken_i (br_taken),
       .mismatch_o (mismatch),
       .out_we_o   (out_we),
       .out_idx_o  (out_idx),
@@ -98,6 +103,23 @@ module tb_ec_shadow;
   // zero result, and either on a slot whose target is pc + 1, where only the
   // timing of later retirements would show it.
   int unsigned zero_raised, zero_dropped, zero_next_target;
+  // BR taken cycles of the correct stream (the stream does not model the four
+  // stutters, so some also retire), load cycles whose taken flag differs,
+  // resets that clear a set checker flag, dropped retirements of a branch to
+  // itself (vpc does not move; only the taken compare sees the drop), and
+  // BR-flag injections: spurious or dropped flag, with or without a retirement.
+  int unsigned cov_br_taken, cov_br_taken_retire, cov_load_taken_diff, cov_reset_taken;
+  int unsigned drop_self_branch;
+  int unsigned br_spurious, br_spurious_retire, br_dropped, br_dropped_retire;
+
+  // BR of a correct pipeline: taken in the cycle after the pipeline retired
+  // a zero-result instruction. The pipeline is the reference machine, so the
+  // flag follows its retirements, not what a corrupted retire slot shows.
+  bit pipe_br_taken;
+  bit pipe_retired_zero;  // the reference retired a zero result this cycle
+  // The checker's own flag as the specification sets it: at the edge closing
+  // a cycle in which it agreed on a zero result.
+  bit chk_taken;
 
   // Last retired slot, for stale repeats and fall-through slots.
   bit last_valid;
@@ -143,7 +165,7 @@ module tb_ec_shadow;
     bit [ 4:0] chk_wa;
     bit [15:0] chk_result;
     bit [ 5:0] chk_next_pc;
-    bit chk_zero, pc_differs, exp_pc, exp_wa, exp_wd, agree, exp_we;
+    bit chk_zero, pc_differs, taken_differs, exp_pc, exp_wa, exp_wd, agree, exp_we;
 
     retire.valid = stim.retire_valid;
     retire.wa = stim.wa;
@@ -151,6 +173,7 @@ module tb_ec_shadow;
     retire.zero = stim.zero;
     retire.in_operand = stim.in_operand;
     vpc = stim.vpc;
+    br_taken = stim.br_taken;
     load = stim.load;
     load_pc = stim.load_pc;
     load_bank = stim.load_bank;
@@ -164,9 +187,11 @@ module tb_ec_shadow;
     chk_machine.execute(word, stim.in_operand, chk_wa, chk_result, chk_next_pc);
     chk_zero = ec_shadow_tb_pkg::spec_zero(chk_result);
     pc_differs = chk_machine.pc_known && (chk_machine.pc != stim.vpc);
+    // The checker's taken flag against BR's is part of the PC compare.
+    taken_differs = chk_taken != stim.br_taken;
     // Both PCs are overwritten at a load edge with the pipe empty, so the PC
     // compare does not count in a load cycle; write address and data do.
-    exp_pc = pc_differs && !stim.load;
+    exp_pc = (pc_differs || taken_differs) && !stim.load;
     exp_wa = stim.retire_valid && (chk_wa != stim.wa);
     // The zero flag the slot carried is compared with the checker's own and
     // counts as a write-data difference.
@@ -204,12 +229,20 @@ module tb_ec_shadow;
       if (exp_wa || exp_wd) cov_load_pc_diff_flagged++;
       if (exp_we) cov_load_pc_diff_out_write++;
     end
+    if (stim.load && taken_differs) cov_load_taken_diff++;
+    if (pipe_br_taken && stim.br_taken == pipe_br_taken) begin
+      cov_br_taken++;
+      if (stim.retire_valid) cov_br_taken_retire++;
+    end
 
     @(posedge clk);
     // On agreement the checker writes and steps; a load wins for the PC and
     // a clear wins over the write.
     if (agree) chk_machine.commit(chk_wa, chk_result, chk_next_pc);
     if (stim.load) chk_machine.load(stim.load_pc, stim.load_bank, stim.clear);
+    chk_taken = agree && chk_zero;
+    pipe_br_taken = pipe_retired_zero;
+    pipe_retired_zero = 1'b0;
     @(negedge clk);
     cycle_count++;
   endtask
@@ -223,6 +256,7 @@ module tb_ec_shadow;
     stim.zero = 1'($urandom);
     stim.in_operand = 16'($urandom);
     stim.vpc = ref_machine.pc_known ? ref_machine.pc : 6'($urandom);
+    stim.br_taken = pipe_br_taken;
     return stim;
   endfunction
 
@@ -252,6 +286,7 @@ module tb_ec_shadow;
     last_zero = ec_shadow_tb_pkg::spec_zero(wd);
     last_taken = (wd == 16'd0);
     last_pc = ref_machine.pc;
+    pipe_retired_zero = ec_shadow_tb_pkg::spec_zero(wd);
     ref_machine.commit(wa, wd, next_pc);
   endfunction
 
@@ -345,11 +380,18 @@ module tb_ec_shadow;
     load = 1'b0;
     clear = 1'b0;
     #2 rst_n = 1'b0;
+    // BR is reset with the pipeline; the checker's own flag resets to 0.
+    br_taken = 1'b0;
     #1;
     cov_reset++;
+    if (chk_taken) cov_reset_taken++;
+    chk_taken = 1'b0;
+    pipe_br_taken = 1'b0;
+    pipe_retired_zero = 1'b0;
     ref_machine.reset();
     chk_machine.reset();
     check_file();
+    results.check_equal(cycle_count, "checker taken flag in reset", 32'(dut.taken_q), 32'd0);
     results.check_equal(cycle_count, "out_we_o in reset", 32'(out_we), 32'd0);
     repeat ($urandom_range(
         1, 3
@@ -365,11 +407,14 @@ module tb_ec_shadow;
   endtask
 
   // The load cycle of the directed cases: a random entry PC and bank, with
-  // vpc still showing the PC difference that the case built up.
-  function automatic stim_t directed_load_stim(bit [5:0] stale_vpc, bit with_clear);
+  // vpc still showing the PC difference that the case built up and, when
+  // taken_wrong is set, a BR taken flag that differs from the checker's too.
+  function automatic stim_t directed_load_stim(bit [5:0] stale_vpc, bit with_clear,
+                                               bit taken_wrong);
     stim_t stim;
     stim = idle_stim();
     stim.vpc = stale_vpc;
+    if (taken_wrong) stim.br_taken = !chk_taken;
     stim.load = 1'b1;
     stim.load_pc = 6'($urandom);
     stim.load_bank = 1'($urandom);
@@ -398,7 +443,7 @@ module tb_ec_shadow;
   // left behind by a dropped retirement (the pipeline moved on; a clearing
   // load ends it), or vpc is wrong for a few cycles up to and including the
   // load. The PC compare fires before the load and must not count in it.
-  task automatic directed_pc_into_load(input bit left_behind);
+  task automatic directed_pc_into_load(input bit left_behind, input bit taken_wrong);
     stim_t stim;
     bit [3:0] predicted;
     bit [4:0] wa;
@@ -441,7 +486,7 @@ module tb_ec_shadow;
         report_error($sformatf("bench: %s: causes %b before the load", what, predicted));
     end
 
-    stim = directed_load_stim(stale_vpc, with_clear);
+    stim = directed_load_stim(stale_vpc, with_clear, taken_wrong);
     if (stim.vpc == chk_machine.pc) report_error($sformatf("bench: %s: no PC difference", what));
     maybe_refill(stim.load_bank);
     cov_load++;
@@ -458,14 +503,15 @@ module tb_ec_shadow;
   // write address and data are still compared there (variants 0 and 1, a
   // corrupted slot the pipeline did not retire, so neither model writes),
   // and a slot that agrees is a checked retirement (variant 2).
-  task automatic directed_retire_in_load(input int unsigned variant);
+  task automatic directed_retire_in_load(input int unsigned variant, input bit taken_wrong);
     stim_t stim;
     bit [3:0] predicted, expected;
     bit [4:0] wa;
     bit [15:0] wd, in_operand;
     bit [5:0] next_pc;
 
-    stim = directed_load_stim(ref_machine.pc ^ 6'($urandom_range(1, 63)), 1'($urandom));
+    stim =
+        directed_load_stim(ref_machine.pc ^ 6'($urandom_range(1, 63)), 1'($urandom), taken_wrong);
     next_slot(wa, wd, in_operand, next_pc);
     stim.retire_valid = 1'b1;
     stim.wa = wa;
@@ -512,7 +558,7 @@ module tb_ec_shadow;
     bit [15:0] wd, in_operand;
     bit [5:0] next_pc, dropped_pc;
     int unsigned waited, variant;
-    bit detected;
+    bit detected, dropped_zero;
 
     stim = idle_stim();
     expected_first = 4'd0;
@@ -557,6 +603,8 @@ module tb_ec_shadow;
         stim.zero = ec_shadow_tb_pkg::spec_zero(wd);
         stim.in_operand = in_operand;
         dropped_pc = ref_machine.pc;
+        dropped_zero = ec_shadow_tb_pkg::spec_zero(wd);
+        if (next_pc == dropped_pc) drop_self_branch++;
         retire_reference(wa, wd, next_pc);
         expected_first = 4'b0000;
       end
@@ -592,6 +640,45 @@ module tb_ec_shadow;
           end
         endcase
       end
+      ec_shadow_tb_pkg::INJ_BR: begin
+        // BR's taken flag flipped for one cycle: spurious where BR is empty,
+        // dropped where it holds a taken branch. The correct stream runs on
+        // until BR is in the state that the variant corrupts.
+        variant = $urandom_range(1);
+        waited  = 0;
+        while (pipe_br_taken != variant[0] && waited < BR_WAIT_LIMIT) begin
+          stream_cycle(1'b0, 1'b1, predicted);
+          waited++;
+        end
+        if (pipe_br_taken != variant[0])
+          report_error(
+              $sformatf(
+              "bench: BR not %s within %0d cycles", variant[0] ? "taken" : "empty", BR_WAIT_LIMIT));
+        stim = idle_stim();
+        if ($urandom_range(1) == 1) begin
+          next_slot(wa, wd, in_operand, next_pc);
+          stim.retire_valid = 1'b1;
+          stim.wa = wa;
+          stim.wd = wd;
+          stim.zero = ec_shadow_tb_pkg::spec_zero(wd);
+          stim.in_operand = in_operand;
+          retire_reference(wa, wd, next_pc);
+        end
+        // The stream is correct up to here, so PC and vpc agree: the PC cause
+        // can come only from the taken compare, and a retirement in the same
+        // cycle is a correct slot, so write address and data agree.
+        if (chk_machine.pc != stim.vpc)
+          report_error("bench: br-taken-flag injection where PC and vpc already differ");
+        stim.br_taken = !stim.br_taken;
+        if (variant[0]) begin
+          br_dropped++;
+          if (stim.retire_valid) br_dropped_retire++;
+        end else begin
+          br_spurious++;
+          if (stim.retire_valid) br_spurious_retire++;
+        end
+        expected_first = 4'b0100;
+      end
       default: begin
         // Virtual PC corrupted for one cycle, in a gap or a retirement.
         if ($urandom_range(1) == 1) begin
@@ -625,15 +712,17 @@ module tb_ec_shadow;
     waited   = 0;
     if (kind == ec_shadow_tb_pkg::INJ_DROP) begin
       // The next cycle's vpc has moved past the dropped slot unless it branched to itself.
-      // The PC compare fires in that cycle, together with any wa/wd compare
-      // of a retirement in the same cycle.
+      // A zero result (every branch to itself) leaves BR taken with the checker's
+      // flag clear, so the PC compare fires in that cycle either way, together
+      // with any wa/wd compare of a retirement in the same cycle.
       stream_cycle(1'b0, 1'b0, predicted);
       waited = 1;
-      if (predicted[2] != (next_pc != dropped_pc)) begin
+      if (predicted[2] != ((next_pc != dropped_pc) || dropped_zero)) begin
         report_error($sformatf(
-                     "bench: dropped slot at pc %0d, next pc %0d, predicted causes %b",
+                     "bench: dropped slot at pc %0d, next pc %0d, zero result %0d, predicted causes %b",
                      dropped_pc,
                      next_pc,
+                     dropped_zero,
                      predicted
                      ));
       end
@@ -676,13 +765,14 @@ module tb_ec_shadow;
     watchdog_limit += load_cases * 40;
 
     case (kinds)
-      "wa": kind_mask = 6'b000001;
-      "wd": kind_mask = 6'b000010;
-      "drop": kind_mask = 6'b000100;
-      "extra": kind_mask = 6'b001000;
-      "pc": kind_mask = 6'b010000;
-      "zero": kind_mask = 6'b100000;
-      default: kind_mask = 6'b111111;
+      "wa": kind_mask = 7'b0000001;
+      "wd": kind_mask = 7'b0000010;
+      "drop": kind_mask = 7'b0000100;
+      "extra": kind_mask = 7'b0001000;
+      "pc": kind_mask = 7'b0010000;
+      "zero": kind_mask = 7'b0100000;
+      "br": kind_mask = 7'b1000000;
+      default: kind_mask = 7'b1111111;
     endcase
 
     for (int k = 0; k < 8; k++) safe_values[k] = TB_CFG.safe_out[k];
@@ -694,6 +784,9 @@ module tb_ec_shadow;
     gap_left = 0;
     last_valid = 1'b0;
     last_taken = 1'b0;
+    pipe_br_taken = 1'b0;
+    pipe_retired_zero = 1'b0;
+    chk_taken = 1'b0;
 
     // Random initial state, then reset asserted asynchronously before the
     // first clock edge; the register file must reach its reset values at once.
@@ -704,16 +797,18 @@ module tb_ec_shadow;
     load_pc = '0;
     load_bank = 1'b0;
     vpc = '0;
+    br_taken = 1'b0;
     reset_in_operation();
     load_cycle(1'($urandom));
 
-    // Directed load cycles with a PC difference, from synchronized models.
+    // Directed load cycles with a PC difference, from synchronized models;
+    // every other round of the five cases adds a taken-flag difference.
     for (int n = 0; n < int'(load_cases); n++) begin
       repeat ($urandom_range(2, 8)) stream_cycle(1'b1, 1'b1, predicted);
       case (n % 5)
-        0: directed_pc_into_load(1'b1);
-        1: directed_pc_into_load(1'b0);
-        default: directed_retire_in_load(n % 5 - 2);
+        0: directed_pc_into_load(1'b1, (n / 5) % 2 == 1);
+        1: directed_pc_into_load(1'b0, (n / 5) % 2 == 1);
+        default: directed_retire_in_load(n % 5 - 2, (n / 5) % 2 == 1);
       endcase
     end
 
@@ -764,6 +859,13 @@ module tb_ec_shadow;
         cov_load_pc_diff_flagged == 0))
       report_error("cover: a directed load case was never reached");
     if (cov_load_pc_diff == 0) report_error("cover: no load cycle with a PC difference");
+    $display(
+        "COVER BR taken cycles %0d (with a retirement in the same cycle %0d), load cycles with a taken-flag difference %0d, resets clearing a set checker taken flag %0d",
+        cov_br_taken, cov_br_taken_retire, cov_load_taken_diff, cov_reset_taken);
+    if (cov_br_taken == 0 || cov_br_taken == cov_br_taken_retire)
+      report_error("cover: no BR taken cycle, or none without a retirement");
+    if (load_cases >= 10 && cov_load_taken_diff == 0)
+      report_error("cover: no load cycle with a taken-flag difference");
     if (cov_taken == 0 || cov_in_read == 0 || cov_in_write == 0 || cov_checked_out == 0 ||
         cov_load_clear == 0 || cov_load == cov_load_clear || cov_reset == 0)
       report_error("cover: a stream cover point was never reached");
@@ -776,6 +878,21 @@ module tb_ec_shadow;
             zero_raised, zero_dropped, zero_next_target);
         if (zero_raised == 0 || zero_dropped == 0 || zero_next_target == 0)
           report_error("cover: a zero-flag injection case was never reached");
+      end
+      if (kind_mask[ec_shadow_tb_pkg::INJ_DROP]) begin
+        $display(
+            "COVER dropped retirements of a branch to itself (vpc unmoved, the taken compare fires) %0d",
+            drop_self_branch);
+        if (drop_self_branch == 0)
+          report_error("cover: no dropped retirement of a branch to itself");
+      end
+      if (kind_mask[ec_shadow_tb_pkg::INJ_BR]) begin
+        $display(
+            "COVER br-taken-flag injections: spurious %0d (with a retirement %0d), dropped %0d (with a retirement %0d)",
+            br_spurious, br_spurious_retire, br_dropped, br_dropped_retire);
+        if (br_spurious_retire == 0 || br_spurious == br_spurious_retire ||
+            br_dropped_retire == 0 || br_dropped == br_dropped_retire)
+          report_error("cover: a br-taken-flag injection case was never reached");
       end
       for (int k = 0; k < int'(ec_shadow_tb_pkg::NUM_KINDS); k++) begin
         if (kind_mask[k]) begin
