@@ -6,7 +6,9 @@ Block diagram
 =============
 
 One clock domain. Active-low asynchronous reset, asserted asynchronously
-and released through a two-flop synchronizer. Two machines share one
+and released through a two-flop synchronizer, built as three chains and
+a 2-of-3 vote so that one upset in it neither resets the block nor holds
+it in reset. Two machines share one
 program store and one input sample::
 
                       +-----------------------------+
@@ -313,16 +315,22 @@ retire slot's in-operand for an IN address; result; write address; next
 PC. It compares its write address and data with the retire slot's, and
 its own zero flag with the one the slot carried: the flag decides the
 branch, and an upset in it alone, on a slot whose target is pc + 1, would
-change only the cycles in which later results appear. In
-every cycle, retiring or not, it compares its PC with vpc, except in a
-load cycle, where both PCs are overwritten (see Fault handling).
+change only the cycles in which later results appear. In every cycle,
+retiring or not, it compares its PC with vpc, and its own branch flag
+with BR's taken flag, except in a load cycle, where both PCs are
+overwritten (see Fault handling). The checker's flag is set at the edge
+closing a cycle in which it agreed on a zero result, just as BR takes
+the branch RT resolved; a difference counts as a PC mismatch. Without it
+a spurious taken flag in BR, redirecting to the PC the checker already
+holds, would replay a stretch of program unflagged.
 
 When all three agree it writes its own result into its own file, steps
 its PC, and, for an OUT address, raises the checked-write strobe that
 loads the output port. On any mismatch it neither writes nor steps, and
 the mismatch causes go to the fault controller. It takes nothing from the
 pipeline except the retire slot's valid bit, write address, data and
-zero flag (to compare), the in-operand (to execute) and vpc (to compare). It loads PC
+zero flag, vpc and BR's taken flag (to compare), and the in-operand (to
+execute). It loads PC
 and bank, and clears its register file, in the same cycle as the
 pipeline.
 
@@ -444,14 +452,30 @@ slots. Every other bit is covered:
 * state that decides what both machines do is held once per machine and
   compared: pc and PC, bank selects, the register files, the switch
   controller (two copies compared as a whole);
+* the pipeline's zero flags and BR's taken flag, which decide branches
+  and so which instruction runs next, are compared with the checker's
+  own (with the write data, and with the PC);
 * state that drives a pin is voted (output ports) or combined so that one
   upset can only move the pin to its safe side (``fault_o`` is an OR,
-  ``cfg_ack_o`` an AND).
+  ``cfg_ack_o`` an AND);
+* the reset synchronizer is three chains and a vote: an upset in one
+  chain is outvoted and the chain refills within two edges.
 
 The counted pins are ``out_o``, ``fault_o`` and ``cfg_ack_o``;
 ``prog_err_o`` and ``fault_cause_o`` are diagnostic. The program store
 and the forwarded input operands are shared by both machines and are not
 covered: an upset there is executed identically by both.
+
+Each upset is classed against an upset-free run of the same seed: masked
+(pins equal to the end, no fault), flagged (``fault_o`` rose no later
+than the first cycle a counted pin differed), missed (a counted pin
+differed first, or differed with no fault) and latent (no pin difference
+and no fault, but architectural state differs at the end; counted with
+masked and reported on its own line). A pin that differs only by being
+on its safe side (``cfg_ack_o`` low, ``out_o`` at SAFE_OUT) in the cycle
+before ``fault_o`` rises counts as flagged: a switch copy's state upset
+in ACK drops ``cfg_ack_o`` at once, while the fault flop, registered,
+rises one cycle later, and no wrong value has reached a pin.
 
 Targets
 =======

@@ -424,6 +424,7 @@ in_sample_i  in  ec_pkg::in_vec_t the registered input sample
 retire_o     out ec_pkg::retire_t comb.: the RT slot; valid is RT valid and BR not
                                   taken
 vpc_o        out ec_pkg::pc_t     comb.: the virtual PC, from ec_vpc inside
+br_taken_o   out logic            BR's taken flag (``br_taken_q``), for the checker
 ============ === ================ ====================================================
 
 Register names fixed for the formal harness and the benches (hierarchical
@@ -454,9 +455,12 @@ imem_addr_o  out ec_pkg::pc_t          PC register: port B address
 imem_data_i  in  ec_pkg::instr_t       port B word, comb. from the store
 retire_i     in  ec_pkg::retire_t      the pipeline's retire slot
 vpc_i        in  ec_pkg::pc_t          the pipeline's virtual PC
+br_taken_i   in  logic                 the pipeline's BR taken flag
 mismatch_o   out ec_pkg::fault_cause_t comb.: wa and wd bits when retire_i.valid,
-                                       the pc bit in every cycle but a load
-                                       cycle; switch_mismatch is always 0
+                                       the pc bit (PC against vpc, own branch
+                                       flag ``taken_q`` against br_taken_i) in
+                                       every cycle but a load cycle;
+                                       switch_mismatch is always 0
 out_we_o     out logic                 comb.: agreeing retirement to an OUT address
 out_idx_o    out logic [2:0]           comb.: its port index, wa[2:0]
 out_data_o   out ec_pkg::data_t        comb.: its value (the checker's result)
@@ -464,8 +468,9 @@ out_data_o   out ec_pkg::data_t        comb.: its value (the checker's result)
 
 The checker agrees when ``retire_i.valid`` is high and no mismatch bit is
 set; only then does it write its register file (R and OUT addresses) and
-step its PC. Registers ``pc_q`` and ``bank_q`` reset to zero; register
-file ``u_rf`` to ``rf_reset_values(CFG)``.
+step its PC; ``taken_q`` is set at the edge closing an agreeing cycle
+with a zero result. Registers ``pc_q``, ``bank_q`` and ``taken_q`` reset
+to zero; register file ``u_rf`` to ``rf_reset_values(CFG)``.
 
 ec_switch_ctrl
 --------------
@@ -549,6 +554,9 @@ rst_no   out   logic   low at once with rst_ni; high after STAGES rising
                        edges that see rst_ni high
 ======== ===== ======= =====================================================
 
+Inside: three chains of STAGES flops (``sync_q[c]``, generate blocks
+``gen_copy[c]``) and a 2-of-3 vote of their last stages drives rst_no.
+
 Top-level wiring
 ================
 
@@ -565,7 +573,7 @@ pipeline load, pc, bank      switch A ``load_o``, ``load_pc_o``, ``load_bank_o``
 pipeline clear               switch A ``clear_o``
 checker load, PC, bank       switch B ``load_o``, ``load_pc_o``, ``load_bank_o``
 checker clear                switch B ``clear_o``
-checker retire_i, vpc_i      pipeline ``retire_o``, ``vpc_o``
+checker retire, vpc, taken   pipeline ``retire_o``, ``vpc_o``, ``br_taken_o``
 store guard                  switch B ``started_o``, ``pending_o``,
                              ``pending_bank_o``; banks of both machines
 switch mismatch              ``status_o`` of A differs from B's

@@ -43,16 +43,18 @@ ec_pipe        random programs against an independent model of the
                and vpc in every cycle
 ec_shadow      retirement streams from an independent model: silent on
                correct streams; each single corruption of write address,
-               write data, zero flag, a dropped or extra retirement, or PC
-               fires the right cause in the right cycle; the PC compare is
-               not counted in a load cycle
+               write data, zero flag, a dropped or extra retirement, PC or
+               BR's taken flag fires the right cause in the right cycle;
+               the PC compare is not counted in a load cycle
 ec_switch_ctrl the switch timeline, ack hold and early release, ignored
                field changes, first start
 ec_fault_ctrl  latch, first cause, clear only by a clearing load, mismatch
                over clear
 ec_out_ports   checked writes, safe priority, vote masks and repairs a single
                copy upset, reset value
-ec_rst_sync    asynchronous assert, release after two edges
+ec_rst_sync    asynchronous assert, release after STAGES edges, a single-bit
+               upset in any chain flop in every phase: rst_no never moves,
+               the chain refills within STAGES edges
 ============== ====================================================================
 
 ec_pipe random programs are weighted toward hazards at distance one to
@@ -183,6 +185,7 @@ a_p3/p2/rt_pc            a valid slot's PC is pc minus the valid slots from P3 r
 a_vpc_function           ec_vpc computes the restated function                 restated ivpc
 a_vpc_next_retire        vpc is the PC of the next instruction to retire       restated ivpc
 a_shadow_pc              the checker's PC equals vpc                           restated ivpc
+a_shadow_taken           the checker's branch flag equals BR's taken flag
 a_br_taken, a_br_target  BR holds the branch RT resolved in the cycle before
 a_p3/p2/rt_bubble        an invalid slot has zero control fields               no-address
 a_drain_p3/p2/rt/br      after n stopped cycles the n newest levels are empty

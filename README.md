@@ -131,15 +131,12 @@ that measured it.
 | Upset campaign (2,000 single-bit upsets, at least 99% masked or flagged) not built | not yet developed; the target is unmeasured |
 | `make pnr` not built; 400 MHz on ASAP7 unmeasured | not yet developed; no layout or timing has been run. From structure, the checker step (store read, register read, ALU, compare, output-port enables) is the deepest path |
 | `make coverage` and `make mutants` not built | not yet developed |
-| The reset synchronizer is a single chain | an upset in one of its flops resets the block for a cycle, which can drop a latched fault_o unflagged; a triplicated, voted synchronizer would cover it. Not in the upset population's exclusions yet |
-| An upset of a switch copy's state in ACK drops cfg_ack_o in the same cycle and fault_o one cycle later | under the specification's upset classing this would count as missed, although the pin moves to its safe side; the classing rule needs to name this case |
-| An upset of the BR taken flop is not always flagged | a spurious taken branch to PC 0 while the checker is at PC 0 replays from 0 unflagged; BR is not compared with the checker |
-| The redundancy (three output copies, two fault flops) relies on `(* keep *)` | `make elab` checks it in a generic Yosys synthesis, not in the flow's netlist, which has not been built |
+| The redundancy (three output copies, three reset synchronizer chains, two fault flops) relies on `(* keep *)` | `make elab` checks it in a generic Yosys synthesis, not in the flow's netlist, which has not been built |
 | The ec_pipe bench never has a load meet a taken branch in BR | the switch's drain guarantees BR is empty at a load, so the load-over-redirect priority is not exercised |
 | A program write during reset is written | the arrays and their write path have no reset; the specification does not say, and the behaviour is documented in the interfaces |
 | Concurrent assertions see reset only at clock edges | benches hold every reset across at least one edge; a reset pulse between two edges is exercised only in the ec_rst_sync and ec_out_ports benches |
 | Verilator ignores the scope of `$assertoff` | the top bench's deliberate upset turns all assertions off for the one edge after the flip |
-| Bench scaffolding (clock, watchdog, report) repeats across the unit benches | not factored into a shared package yet |
+| The ec_fault_ctrl and top-level benches keep their own clock, watchdog and error report | the other unit benches share `tests/echo_check/common/`; these two were not moved to it yet |
 
 ## Tools
 
