@@ -37,7 +37,7 @@ module ec_alu (
       ec_pkg::ALU_SHR:  result = operand_i >> shamt;
       ec_pkg::ALU_SRA:  result = ec_pkg::data_t'($signed(operand_i) >>> shamt);
       ec_pkg::ALU_LDI:  result = simm;
-      ec_pkg::ALU_LUI:  result = {imm_i, operand_i[3:0]};
+      ec_pkg::ALU_LUI:  result = {imm_i, operand_i[ec_pkg::DATA_W-ec_pkg::IMM_W-1:0]};
       ec_pkg::ALU_SLT:  result = ec_pkg::data_t'(less_signed);
       ec_pkg::ALU_SLTU: result = ec_pkg::data_t'(less_unsigned);
       ec_pkg::ALU_MIN:  result = less_signed ? operand_i : simm;

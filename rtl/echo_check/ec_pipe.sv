@@ -279,7 +279,7 @@ module ec_pipe #(
     end
   end
 
-  default clocking cb @(posedge clk_i);
+  default clocking pipe_clock @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
 

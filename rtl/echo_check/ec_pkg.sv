@@ -148,6 +148,9 @@ package ec_pkg;
   } pipe_slot_t;
 
   // Switch controller state; the two copies are compared as a whole.
+  // Drain cycles counted from 0 to DRAIN_CYCLES - 1.
+  typedef logic [$clog2(DRAIN_CYCLES)-1:0] drain_count_t;
+
   typedef enum logic [1:0] {
     SW_IDLE  = 2'd0,
     SW_DRAIN = 2'd1,
@@ -157,7 +160,7 @@ package ec_pkg;
 
   typedef struct packed {
     switch_state_e state;
-    logic [1:0]    drain_count;  // drain cycle 1-4 counted 0-3
+    drain_count_t  drain_count;  // drain cycle 1-4 counted 0-3
     logic          bank;         // captured bank
     pc_t           entry_pc;     // captured entry PC
     logic          clear;        // captured clear flag
@@ -187,7 +190,7 @@ package ec_pkg;
 
   // Register file index of an R or OUT address (meaningless for IN).
   function automatic rf_idx_t rf_index(addr_t addr);
-    return addr[ADDR_W-1] ? rf_idx_t'({2'b10, addr[OUT_IDX_W-1:0]}) : rf_idx_t'(addr);
+    return addr[ADDR_W-1] ? rf_idx_t'(NREGS) + rf_idx_t'(addr[OUT_IDX_W-1:0]) : rf_idx_t'(addr);
   endfunction
 
   function automatic logic [IN_IDX_W-1:0] in_index(addr_t addr);

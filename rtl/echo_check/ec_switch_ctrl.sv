@@ -20,11 +20,11 @@ module ec_switch_ctrl #(
     output ec_pkg::switch_status_t status_o
 );
 
-  localparam logic [1:0] DRAIN_LAST = 2'(ec_pkg::DRAIN_CYCLES - 1);
+  localparam ec_pkg::drain_count_t DRAIN_LAST = ec_pkg::drain_count_t'(ec_pkg::DRAIN_CYCLES - 1);
 
   localparam ec_pkg::switch_status_t STATUS_RESET = '{
       state: ec_pkg::SW_IDLE,
-      drain_count: 2'd0,
+      drain_count: '0,
       bank: 1'b0,
       entry_pc: '0,
       clear: 1'b0,
@@ -46,7 +46,7 @@ module ec_switch_ctrl #(
       ec_pkg::SW_IDLE: begin
         if (capture) begin
           status_d.state       = ec_pkg::SW_DRAIN;
-          status_d.drain_count = 2'd0;
+          status_d.drain_count = '0;
           status_d.bank        = cfg_req_i.bank;
           status_d.entry_pc    = cfg_req_i.entry_pc;
           status_d.clear       = cfg_req_i.clear;
@@ -59,9 +59,9 @@ module ec_switch_ctrl #(
         status_d.released = status_q.released || !cfg_req_i.valid;
         if (status_q.drain_count == DRAIN_LAST) begin
           status_d.state       = ec_pkg::SW_LOAD;
-          status_d.drain_count = 2'd0;
+          status_d.drain_count = '0;
         end else begin
-          status_d.drain_count = status_q.drain_count + 2'd1;
+          status_d.drain_count = status_q.drain_count + ec_pkg::drain_count_t'(1);
         end
       end
       ec_pkg::SW_LOAD: begin
@@ -157,7 +157,7 @@ module ec_switch_ctrl #(
   // The drain counter runs only in DRAIN.
   a_count_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (status_q.state != ec_pkg::SW_DRAIN) |-> (status_q.drain_count == 2'd0));
+      (status_q.state != ec_pkg::SW_DRAIN) |-> (status_q.drain_count == '0));
 `endif
 
 endmodule
