@@ -91,7 +91,7 @@ that measured it.
 - `make lint` (Verilator `-Wall`, slang, Verible format) and `make elab`
   (no latch, loop, undriven or multiply driven net; the redundant flops
   survive a generic synthesis) pass.
-- `make test`: ten unit benches (every unit but the combinational package) and the class-based top-level bench,
+- `make test`: ten unit benches, one per unit, and the class-based top-level bench,
   all self-checking against independent models on fixed seeds
   (`tests/cases/`), from random initial state with assertions on. The top
   bench runs constrained-random programs weighted toward hazards at
