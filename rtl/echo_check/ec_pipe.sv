@@ -116,21 +116,21 @@ module ec_pipe #(
     p3_d.in_operand = ex_in_operand;
   end
 
-  always_comb begin
-    p2_d        = p3_q;
-    p2_d.valid  = p3_q.valid && !squash;
-    p2_d.wa     = p2_d.valid ? p3_q.wa : '0;
-    p2_d.zero   = p2_d.valid && p3_q.zero;
-    p2_d.target = p2_d.valid ? p3_q.target : '0;
-  end
+  // One slot moving down a stage: a squash invalidates it and zeroes its
+  // control fields; data fields pass unchanged.
+  function automatic ec_pkg::pipe_slot_t advance_slot(input ec_pkg::pipe_slot_t slot,
+                                                      input logic squash_slot);
+    ec_pkg::pipe_slot_t next;
+    next        = slot;
+    next.valid  = slot.valid && !squash_slot;
+    next.wa     = next.valid ? slot.wa : '0;
+    next.zero   = next.valid && slot.zero;
+    next.target = next.valid ? slot.target : '0;
+    return next;
+  endfunction
 
-  always_comb begin
-    rt_d        = p2_q;
-    rt_d.valid  = p2_q.valid && !squash;
-    rt_d.wa     = rt_d.valid ? p2_q.wa : '0;
-    rt_d.zero   = rt_d.valid && p2_q.zero;
-    rt_d.target = rt_d.valid ? p2_q.target : '0;
-  end
+  assign p2_d = advance_slot(p3_q, squash);
+  assign rt_d = advance_slot(p2_q, squash);
 
   // Data fields are reset as well so that each slot register is written by a
   // single always_ff; their reset value is never used.
@@ -157,9 +157,9 @@ module ec_pipe #(
   assign retire_o.wa         = rt_q.wa;
   assign retire_o.wd         = rt_q.wd;
   assign retire_o.zero       = rt_q.zero;
+  assign retire_o.in_operand = rt_q.in_operand;
   // BR's taken flag goes to the checker, which resolves the same branch.
   assign br_taken_o          = br_taken_q;
-  assign retire_o.in_operand = rt_q.in_operand;
 
   assign rf_we               = retire_o.valid && ec_pkg::is_writable(rt_q.wa);
   assign rf_waddr            = ec_pkg::rf_index(rt_q.wa);

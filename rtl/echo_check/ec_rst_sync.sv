@@ -16,26 +16,16 @@ module ec_rst_sync #(
   logic [COPIES-1:0]             chain_out;
 
   // Each chain: STAGES flops cleared by the raw reset; a one walks in from
-  // the bottom after the raw reset is released. The chains are identical,
+  // the bottom after the raw reset is released (the shift drops the top
+  // bit, so one stage needs no case of its own). The chains are identical,
   // so synthesis would merge them; keep preserves all three.
   for (genvar c = 0; c < COPIES; c++) begin : gen_copy
-    if (STAGES == 1) begin : gen_single
-      (* keep *)
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          sync_q[c] <= '0;
-        end else begin
-          sync_q[c] <= 1'b1;
-        end
-      end
-    end else begin : gen_chain
-      (* keep *)
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          sync_q[c] <= '0;
-        end else begin
-          sync_q[c] <= {sync_q[c][STAGES-2:0], 1'b1};
-        end
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sync_q[c] <= '0;
+      end else begin
+        sync_q[c] <= STAGES'({sync_q[c], 1'b1});
       end
     end
     assign chain_out[c] = sync_q[c][STAGES-1];
