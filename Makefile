@@ -1,61 +1,77 @@
-# echo-check: lint, unit and top-level tests, elaboration checks and proofs.
+# echo-check and its companion blocks: lint, unit and top-level tests,
+# elaboration checks and proofs.
 SHELL := bash
 .SHELLFLAGS := -o pipefail -c
 .DEFAULT_GOAL := all
 
-RTL_F := rtl/echo_check/echo_check.f
-RTL_SRCS := $(shell cat $(RTL_F))
+# Every block has rtl/<block>/<block>.f (the file list every tool reads) and
+# a top module of the same name; echo_check is the sequencer, the others are
+# its companion blocks.
+BLOCKS := $(sort $(patsubst rtl/%/,%,$(dir $(wildcard rtl/*/*.f))))
+block_f = rtl/$(1)/$(1).f
+RTL_F := $(call block_f,echo_check)
 TOP := echo_check
 BUILD := build
 JOBS ?= $(shell nproc)
 RUN_TIMEOUT ?= 900
+export RUN_TIMEOUT
 
 # Every bench folder holds tb.f: its sources (RTL files it needs first) and
-# --top-module. Its run list is tests/cases/<bench>.runs, one run a line.
-UNIT_BENCHES := $(notdir $(patsubst %/,%,$(dir $(wildcard tests/echo_check/unit/*/tb.f))))
-TOP_BENCHES := $(if $(wildcard tests/echo_check/top/tb.f),echo_check_top)
-BENCHES := $(UNIT_BENCHES) $(TOP_BENCHES)
-bench_dir = $(if $(filter echo_check_top,$(1)),tests/echo_check/top,tests/echo_check/unit/$(1))
+# --top-module. tests/<block>/unit/<unit>/ is bench <unit>;
+# tests/<block>/top/ and tests/<block>/upset/ are <block>_top and
+# <block>_upset. Its run list is tests/cases/<bench>.runs, one run a line.
+BENCH_DIRS := $(patsubst %/tb.f,%,$(sort $(wildcard tests/*/unit/*/tb.f tests/*/top/tb.f tests/*/upset/tb.f)))
+bench_name = $(if $(filter top upset,$(notdir $(1))),$(word 2,$(subst /, ,$(1)))_$(notdir $(1)),$(notdir $(1)))
+$(foreach d,$(BENCH_DIRS),$(eval BENCH_DIR_$(call bench_name,$(d)) := $(d)))
+ALL_BENCHES := $(foreach d,$(BENCH_DIRS),$(call bench_name,$(d)))
+# The long top-level and upset benches start first.
+BENCHES := $(filter %_top %_upset,$(ALL_BENCHES)) $(filter-out %_top %_upset,$(ALL_BENCHES))
 
 # Random initial state and assertions in every test build.
 SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
-             -Wno-DECLFILENAME -O2 -j $(JOBS)
+             -Wno-DECLFILENAME -O2 -j 2
 
 SV_FILES := $(shell find rtl tests formal -name '*.sv' 2>/dev/null | sort)
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab formal clean \
-        $(addprefix test-,$(BENCHES))
+.PHONY: all lint lint-format test elab formal clean \
+        $(addprefix test-,$(BENCHES)) $(addprefix lint-verilator-,$(BLOCKS)) \
+        $(addprefix lint-slang-,$(BLOCKS)) $(addprefix elab-,$(BLOCKS)) elab-redundancy
 
 all: lint test elab
 
 # ---------------------------------------------------------------------------
 # lint: Verilator -Wall, slang, Verible format check (waivers in lint.vlt)
 # ---------------------------------------------------------------------------
-lint: lint-verilator lint-slang lint-format
+lint: $(addprefix lint-verilator-,$(BLOCKS)) $(addprefix lint-slang-,$(BLOCKS)) lint-format
 
 # record = run a command, append PASS/FAIL <name> to build/check_results.txt
 record = mkdir -p $(BUILD); if $(2); then echo "PASS $(1)" >> $(BUILD)/check_results.txt; \
   else echo "FAIL $(1)" >> $(BUILD)/check_results.txt; exit 1; fi
 
-lint-verilator:
-	@$(call record,lint-verilator,verilator --lint-only -Wall rtl/echo_check/lint.vlt -f $(RTL_F) --top-module $(TOP))
+# A block's waivers are its own lint.vlt and the shared primitives' one.
+lint_waivers = $(wildcard rtl/common/lint.vlt rtl/$(1)/lint.vlt)
+$(addprefix lint-verilator-,$(BLOCKS)): lint-verilator-%:
+	@$(call record,lint-verilator-$*,verilator --lint-only -Wall $(call lint_waivers,$*) -f $(call block_f,$*) --top-module $*)
 
-# slang: every warning is an error, except the package's unused items: the
-# package carries the specification's full set of constants and helpers.
+# slang: every warning is an error, except a package's unused items: each
+# package carries its specification's full set of constants and helpers.
 SLANG_WAIVERS := -Wno-unused-package-parameter -Wno-unused-package-subroutine -Wno-unused-package-typedef
-lint-slang:
-	@$(call record,lint-slang,slang --top $(TOP) -Weverything $(SLANG_WAIVERS) -Werror -q -f $(RTL_F))
+$(addprefix lint-slang-,$(BLOCKS)): lint-slang-%:
+	@$(call record,lint-slang-$*,slang --top $* -Weverything $(SLANG_WAIVERS) -Werror -q -f $(call block_f,$*))
 
 lint-format:
 	@$(call record,lint-format,verible-verilog-format --verify --inplace $(SV_FILES))
 
 # ---------------------------------------------------------------------------
-# test: every bench, every run of its run list
+# test: every bench, every run of its run list; benches build and run side
+# by side (tests/tools/run_bench runs a bench's lines RUN_JOBS at a time)
 # ---------------------------------------------------------------------------
+RUN_JOBS ?= 2
+export RUN_JOBS
 test:
 	@test -n "$(BENCHES)" || { mkdir -p $(BUILD); echo "FAIL test: no bench" | tee $(BUILD)/test_results.txt; exit 1; }
 	@rm -f $(addprefix $(BUILD)/,$(addsuffix /results.txt,$(BENCHES)))
-	@$(MAKE) --no-print-directory -k $(addprefix test-,$(BENCHES)) || true
+	@$(MAKE) --no-print-directory -k -j $$(( ($(JOBS) + 1) / 2 )) --output-sync=target $(addprefix test-,$(BENCHES)) || true
 	@mkdir -p $(BUILD); for b in $(BENCHES); do \
 	  cat $(BUILD)/$$b/results.txt 2> /dev/null || echo "FAIL $$b no results"; \
 	done > $(BUILD)/test_results.txt
@@ -63,32 +79,17 @@ test:
 	  $(BUILD)/test_results.txt
 
 $(addprefix test-,$(BENCHES)): test-%:
-	@mkdir -p $(BUILD)/$*; : > $(BUILD)/$*/results.txt
-	@verilator $(SIM_FLAGS) -f $(call bench_dir,$*)/tb.f --Mdir $(BUILD)/$*/obj -o ../sim \
+	@mkdir -p $(BUILD)/$*; rm -f $(BUILD)/$*/run*.log $(BUILD)/$*/run*.result; : > $(BUILD)/$*/results.txt
+	@verilator $(SIM_FLAGS) -f $(BENCH_DIR_$*)/tb.f --Mdir $(BUILD)/$*/obj -o ../sim \
 	  > $(BUILD)/$*/build.log 2>&1 || { tail -n 40 $(BUILD)/$*/build.log; \
 	  echo "FAIL $* build (log $(BUILD)/$*/build.log)" | tee $(BUILD)/$*/results.txt; exit 1; }
-	@runs=tests/cases/$*.runs; \
-	test -f $$runs || { echo "FAIL $* no run list $$runs" | tee $(BUILD)/$*/results.txt; exit 1; }; \
-	n=0; bad=0; \
-	while read -r args; do \
-	  case "$$args" in ''|'#'*) continue;; esac; n=$$((n+1)); log=$(BUILD)/$*/run$$n.log; \
-	  if timeout $(RUN_TIMEOUT) $(BUILD)/$*/sim +verilator+rand+reset+2 $$args > $$log 2>&1 \
-	     && grep -q '^TEST PASSED' $$log && ! grep -q 'TEST FAILED' $$log; then \
-	    echo "PASS $* $$args" >> $(BUILD)/$*/results.txt; \
-	  else \
-	    echo "FAIL $* $$args (log $$log)" >> $(BUILD)/$*/results.txt; bad=1; tail -n 20 $$log; \
-	  fi; \
-	done < $$runs; \
-	test $$n -gt 0 || { echo "FAIL $* empty run list" >> $(BUILD)/$*/results.txt; bad=1; }; \
-	cat $(BUILD)/$*/results.txt; \
-	grep -h '^TARGET' $(BUILD)/$*/run*.log 2>/dev/null | sort -u || true; \
-	exit $$bad
+	@tests/tools/run_bench $* $(BUILD)/$*/sim tests/cases/$*.runs $(BUILD)/$*
 
 # ---------------------------------------------------------------------------
 # elab: Yosys reads the whole design; no latch, loop, undriven or multi-driven
 # ---------------------------------------------------------------------------
-ELAB_SCRIPT := read_slang -DSYNTHESIS -f $(RTL_F) --top $(TOP); \
-  hierarchy -check -top $(TOP); proc; flatten; opt_clean; \
+elab_script = read_slang -DSYNTHESIS -f $(call block_f,$(1)) --top $(1); \
+  hierarchy -check -top $(1); proc; flatten; opt_clean; \
   select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; \
   check -assert -noinit; stat
 # The redundancy the upset policy relies on must survive synthesis: three
@@ -104,10 +105,15 @@ REDUNDANCY_SCRIPT := read_slang -DSYNTHESIS -f $(RTL_F) --top $(TOP); \
   $(call keep_count,u_pipe.pc_q,6) $(call keep_count,u_shadow.pc_q,6) \
   $(call keep_count,u_pipe.bank_q,1) $(call keep_count,u_shadow.bank_q,1) \
   $(call keep_count,u_pipe.u_rf.mem_q,384) $(call keep_count,u_shadow.u_rf.mem_q,384)
-elab:
+elab: $(addprefix elab-,$(BLOCKS)) elab-redundancy
+
+$(addprefix elab-,$(BLOCKS)): elab-%:
 	@mkdir -p $(BUILD)/elab
-	@$(call record,elab,TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -p '$(ELAB_SCRIPT)')
-	@echo "elab: $(TOP) elaborated; no latch, combinational loop, undriven or multiply driven net"
+	@$(call record,elab-$*,TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$*.log -p '$(call elab_script,$*)')
+	@echo "elab: $* elaborated; no latch, combinational loop, undriven or multiply driven net"
+
+elab-redundancy:
+	@mkdir -p $(BUILD)/elab
 	@$(call record,elab-redundancy,TMPDIR=/tmp yosys -q -l $(BUILD)/elab/redundancy.log -p '$(REDUNDANCY_SCRIPT)')
 	@echo "elab: redundant flops kept through generic synthesis (voted ports, fault pair, switch pair, both machines)"
 
@@ -115,10 +121,10 @@ clean:
 	rm -rf $(BUILD)
 
 # ---------------------------------------------------------------------------
-# formal: every formal/echo_check/*.sby must PASS; a name ending in _xfail
+# formal: every formal/<block>/*.sby must PASS; a name ending in _xfail
 # must end in FAIL (the solver has to find the counterexample).
 # ---------------------------------------------------------------------------
-SBY_FILES := $(sort $(wildcard formal/echo_check/*.sby))
+SBY_FILES := $(sort $(wildcard formal/*/*.sby))
 formal:
 	@mkdir -p $(BUILD)/formal; : > $(BUILD)/formal/results.txt; bad=0; \
 	test -n "$(SBY_FILES)" || { echo "FAIL formal: no .sby file"; exit 1; }; \
@@ -136,3 +142,7 @@ formal:
 	done; \
 	awk '/^PASS/{p++} /^FAIL/{f++} END{printf "formal: %d passed, %d failed\n", p, f}' $(BUILD)/formal/results.txt; \
 	exit $$bad
+
+# Targets that stand apart (upset campaign, coverage, layout) have their
+# own fragments.
+-include $(sort $(wildcard mk/*.mk))
