@@ -15,6 +15,10 @@ BUILD := build
 JOBS ?= $(shell nproc)
 RUN_TIMEOUT ?= 900
 export RUN_TIMEOUT
+# ccache, where installed, shares the compiled Verilator runtime and
+# unchanged model files between bench builds (and the mutant copies).
+export OBJCACHE ?= $(shell command -v ccache 2> /dev/null)
+export CCACHE_BASEDIR ?= $(CURDIR)
 
 # Every bench folder holds tb.f: its sources (RTL files it needs first) and
 # --top-module. tests/<block>/unit/<unit>/ is bench <unit>;
@@ -34,7 +38,7 @@ SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 SV_FILES := $(shell find rtl tests formal -name '*.sv' 2>/dev/null | sort)
 
 .PHONY: all lint lint-format test elab formal clean \
-        $(addprefix test-,$(BENCHES)) $(addprefix lint-verilator-,$(BLOCKS)) \
+        $(addprefix test-,$(BENCHES)) $(addprefix build-,$(BENCHES)) $(addprefix lint-verilator-,$(BLOCKS)) \
         $(addprefix lint-slang-,$(BLOCKS)) $(addprefix elab-,$(BLOCKS)) elab-redundancy
 
 all: lint test elab
@@ -78,11 +82,16 @@ test:
 	@awk '/^PASS/{p++} /^FAIL/{f++} END{printf "test: %d passed, %d failed\n", p, f; exit (f>0 || p==0)}' \
 	  $(BUILD)/test_results.txt
 
-$(addprefix test-,$(BENCHES)): test-%:
-	@mkdir -p $(BUILD)/$*; rm -f $(BUILD)/$*/run*.log $(BUILD)/$*/run*.result; : > $(BUILD)/$*/results.txt
+# build-<bench> builds the simulator only (mutant runs reuse it on a copy).
+$(addprefix build-,$(BENCHES)): build-%:
+	@mkdir -p $(BUILD)/$*
 	@verilator $(SIM_FLAGS) -f $(BENCH_DIR_$*)/tb.f --Mdir $(BUILD)/$*/obj -o ../sim \
 	  > $(BUILD)/$*/build.log 2>&1 || { tail -n 40 $(BUILD)/$*/build.log; \
 	  echo "FAIL $* build (log $(BUILD)/$*/build.log)" | tee $(BUILD)/$*/results.txt; exit 1; }
+
+$(addprefix test-,$(BENCHES)): test-%:
+	@mkdir -p $(BUILD)/$*; rm -f $(BUILD)/$*/run*.log $(BUILD)/$*/run*.result; : > $(BUILD)/$*/results.txt
+	@$(MAKE) --no-print-directory build-$*
 	@tests/tools/run_bench $* $(BUILD)/$*/sim tests/cases/$*.runs $(BUILD)/$*
 
 # ---------------------------------------------------------------------------
