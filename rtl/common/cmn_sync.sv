@@ -16,9 +16,14 @@ module cmn_sync #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_q <= {STAGES{RESET_VALUE}};
+      for (int unsigned stage = 0; stage < STAGES; stage++) begin
+        stage_q[stage] <= RESET_VALUE;
+      end
     end else begin
-      stage_q <= (STAGES * WIDTH)'({stage_q, async_i});
+      stage_q[0] <= async_i;
+      for (int unsigned stage = 1; stage < STAGES; stage++) begin
+        stage_q[stage] <= stage_q[stage-1];
+      end
     end
   end
 

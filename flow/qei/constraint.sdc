@@ -1,0 +1,28 @@
+# qei timing constraints: one clock of 2,500 ps (400 MHz), I/O budgets per
+# port class as the specification's timing section states.
+current_design qei
+
+set clk_period 2500
+create_clock -name clk_i -period $clk_period [get_ports clk_i]
+
+# The register bus comes from a registered neighbour on the same clock: its
+# clock-to-output and the wiring take 40% of the period.
+set in_budget [expr {0.40 * $clk_period}]
+set_input_delay $in_budget -clock clk_i [get_ports reg_req_i*]
+
+# The encoder lines are asynchronous and reach only the first flop of their
+# synchronizer. That path is timed with the same budget, not excluded, so
+# it stays short: the three lines keep their skew well under a clock and
+# the synchronizer keeps its full period to settle.
+set_input_delay $in_budget -clock clk_i [get_ports {enc_a_i enc_b_i enc_z_i}]
+
+# Outputs feed a registered neighbour: its setup time and the wiring take
+# 40% of the period. Every output is a flop.
+set out_budget [expr {0.40 * $clk_period}]
+set_output_delay $out_budget -clock clk_i [all_outputs]
+
+# rst_ni reaches only the clear pins of the reset synchronizer's flops: its
+# assertion is asynchronous by design and its release is re-timed by the
+# synchronizer, whose output is timed as an ordinary path (recovery and
+# removal at every other flop). No path from rst_ni is a timed data path.
+set_false_path -from [get_ports rst_ni]
