@@ -54,14 +54,18 @@ record = mkdir -p $(BUILD); if $(2); then echo "PASS $(1)" >> $(BUILD)/check_res
 
 # A block's waivers are its own lint.vlt and the shared primitives' one.
 lint_waivers = $(wildcard rtl/common/lint.vlt rtl/$(1)/lint.vlt)
+# Both views are linted: simulation (assertions in) and synthesis
+# (-DSYNTHESIS, assertion-only code out), so neither hides unused signals.
 $(addprefix lint-verilator-,$(BLOCKS)): lint-verilator-%:
 	@$(call record,lint-verilator-$*,verilator --lint-only -Wall $(call lint_waivers,$*) -f $(call block_f,$*) --top-module $*)
+	@$(call record,lint-verilator-$*-synthesis,verilator --lint-only -Wall -DSYNTHESIS $(call lint_waivers,$*) -f $(call block_f,$*) --top-module $*)
 
 # slang: every warning is an error, except a package's unused items: each
 # package carries its specification's full set of constants and helpers.
 SLANG_WAIVERS := -Wno-unused-package-parameter -Wno-unused-package-subroutine -Wno-unused-package-typedef
 $(addprefix lint-slang-,$(BLOCKS)): lint-slang-%:
 	@$(call record,lint-slang-$*,slang --top $* -Weverything $(SLANG_WAIVERS) -Werror -q -f $(call block_f,$*))
+	@$(call record,lint-slang-$*-synthesis,slang -DSYNTHESIS --top $* -Weverything $(SLANG_WAIVERS) -Werror -q -f $(call block_f,$*))
 
 lint-format:
 	@$(call record,lint-format,verible-verilog-format --verify --inplace $(SV_FILES))
@@ -102,13 +106,14 @@ elab_script = read_slang -DSYNTHESIS -f $(call block_f,$(1)) --top $(1); \
   select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; \
   check -assert -noinit; stat
 # The redundancy the upset policy relies on must survive synthesis: three
-# output-port copies, three reset synchronizer chains, two fault flops, two
-# switch copies and one PC, bank and register file per machine (merged
-# duplicates would be a single point).
+# output-port copies and their three commit registers, three chains in each
+# reset synchronizer, two fault flops, two switch copies and one PC, bank
+# and register file per machine (merged duplicates would be a single point).
 keep_count = select -assert-count $(2) w:$(1) %ci1 t:$$_DFF* %i;
 REDUNDANCY_SCRIPT := read_slang -DSYNTHESIS -f $(RTL_F) --top $(TOP); \
   synth -flatten -top $(TOP) -noabc; \
-  $(call keep_count,u_out.copy_q,384) $(call keep_count,u_rst_sync.sync_q,6) \
+  $(call keep_count,u_out.copy_q,384) $(call keep_count,u_out.commit_q,63) \
+  $(call keep_count,u_rst_sync.sync_q,6) $(call keep_count,u_ready_sync.sync_q,6) \
   $(call keep_count,u_fault.fault_a_q,1) $(call keep_count,u_fault.fault_b_q,1) \
   $(call keep_count,u_switch_a.status_q,14) $(call keep_count,u_switch_b.status_q,14) \
   $(call keep_count,u_pipe.pc_q,6) $(call keep_count,u_shadow.pc_q,6) \
