@@ -139,23 +139,32 @@ clean:
 # must end in FAIL (the solver has to find the counterexample).
 # ---------------------------------------------------------------------------
 SBY_FILES := $(sort $(wildcard formal/*/*.sby))
+FORMAL_NAMES := $(basename $(notdir $(SBY_FILES)))
+FORMAL_JOBS ?= 4
+.PHONY: $(addprefix formal-,$(FORMAL_NAMES))
+
+# Proofs are independent: make formal runs FORMAL_JOBS of them side by side.
 formal:
-	@mkdir -p $(BUILD)/formal; : > $(BUILD)/formal/results.txt; bad=0; \
-	test -n "$(SBY_FILES)" || { echo "FAIL formal: no .sby file"; exit 1; }; \
-	for f in $(SBY_FILES); do \
-	  name=$$(basename $$f .sby); dir=$(BUILD)/formal/$$name; rm -rf $$dir; \
-	  TMPDIR=/tmp timeout 3600 sby -f -d $$dir $$f > $(BUILD)/formal/$$name.log 2>&1; \
-	  status=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(BUILD)/formal/$$name.log | tail -n 1); \
-	  engine=$$(sed -n 's/.*summary: engine_[0-9]* (\(.*\)) returned.*/\1/p' $(BUILD)/formal/$$name.log | head -n 1); \
-	  mode=$$(awk '/^mode/{print $$2}' $$f | head -n 1); depth=$$(awk '/^depth/{print $$2}' $$f | head -n 1); \
-	  case $$name in *_xfail) want=FAIL;; *) want=PASS;; esac; \
-	  if [ "$$status" = "$$want" ]; then verdict=PASS; else verdict=FAIL; bad=1; fi; \
-	  printf '%s %-28s mode %-5s depth %-3s engine %-18s result %s (expected %s)\n' \
-	    $$verdict $$name "$$mode" "$${depth:-none}" "$${engine:-none}" "$${status:-NONE}" $$want \
-	    | tee -a $(BUILD)/formal/results.txt; \
-	done; \
-	awk '/^PASS/{p++} /^FAIL/{f++} END{printf "formal: %d passed, %d failed\n", p, f}' $(BUILD)/formal/results.txt; \
-	exit $$bad
+	@test -n "$(SBY_FILES)" || { mkdir -p $(BUILD); echo "FAIL formal: no .sby file" | tee -a $(BUILD)/check_results.txt; exit 1; }
+	@mkdir -p $(BUILD)/formal; rm -f $(BUILD)/formal/*.result
+	@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_NAMES)) || true
+	@for n in $(FORMAL_NAMES); do cat $(BUILD)/formal/$$n.result 2> /dev/null || echo "FAIL $$n gave no result"; \
+	done > $(BUILD)/formal/results.txt
+	@cat $(BUILD)/formal/results.txt; sed 's/^\([A-Z]*\) \([^ ]*\).*/\1 formal-\2/' $(BUILD)/formal/results.txt >> $(BUILD)/check_results.txt
+	@awk '/^PASS/{p++} /^FAIL/{f++} END{printf "formal: %d passed, %d failed\n", p, f; exit (f > 0 || p == 0)}' $(BUILD)/formal/results.txt
+
+$(addprefix formal-,$(FORMAL_NAMES)): formal-%:
+	@f=$(filter %/$*.sby,$(SBY_FILES)); dir=$(BUILD)/formal/$*; rm -rf $$dir; mkdir -p $(BUILD)/formal; \
+	start=$$(date +%s); TMPDIR=/tmp timeout 3600 sby -f -d $$dir $$f > $(BUILD)/formal/$*.log 2>&1; \
+	seconds=$$(( $$(date +%s) - start )); \
+	status=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(BUILD)/formal/$*.log | tail -n 1); \
+	engine=$$(sed -n 's/.*summary: engine_[0-9]* (\(.*\)) returned.*/\1/p' $(BUILD)/formal/$*.log | head -n 1); \
+	mode=$$(awk '/^mode/{print $$2}' $$f | head -n 1); depth=$$(awk '/^depth/{print $$2}' $$f | head -n 1); \
+	case $* in *_xfail) want=FAIL;; *) want=PASS;; esac; \
+	if [ "$$status" = "$$want" ]; then verdict=PASS; else verdict=FAIL; fi; \
+	printf '%s %-28s mode %-5s depth %-3s engine %-18s result %s (expected %s) %s s\n' \
+	  $$verdict $* "$$mode" "$${depth:-none}" "$${engine:-none}" "$${status:-NONE}" $$want $$seconds \
+	  > $(BUILD)/formal/$*.result; test $$verdict = PASS
 
 # Targets that stand apart (upset campaign, coverage, layout) have their
 # own fragments.
