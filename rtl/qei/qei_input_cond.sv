@@ -40,17 +40,43 @@ module qei_input_cond #(
   end
 
 `ifndef SYNTHESIS
-  // Index is never exchanged; inversion and swap only permute and flip.
-  a_index_not_swapped :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   cond_o[qei_pkg::PIN_Z] == inverted[qei_pkg::PIN_Z])
-  else $error("qei_input_cond: index line altered by the swap");
+  // Edges since reset, saturating once both synchronizer stages hold a
+  // sampled pin rather than their reset value.
+  localparam int unsigned SYNC_STAGES = 2;
+  int unsigned edges_since_reset;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      edges_since_reset <= 0;
+    end else if (edges_since_reset < SYNC_STAGES) begin
+      edges_since_reset <= edges_since_reset + 1;
+    end
+  end
 
-  a_swap_permutes :
+  // End to end: each conditioned line is the pin of two edges before,
+  // inverted as configured; the index line is never exchanged.
+  // verilog_format: off
+  a_index_from_pin :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (cond_o[qei_pkg::PIN_A] ^ cond_o[qei_pkg::PIN_B]) ==
-                   (inverted[qei_pkg::PIN_A] ^ inverted[qei_pkg::PIN_B]))
-  else $error("qei_input_cond: swap is not a permutation of A and B");
+    edges_since_reset == SYNC_STAGES |->
+      cond_o[qei_pkg::PIN_Z] == ($past(pins_i[qei_pkg::PIN_Z], SYNC_STAGES) ^ invert_i[qei_pkg::PIN_Z]))
+  else $error("qei_input_cond: index line is not the pin two edges back");
+
+  a_a_from_pin :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    edges_since_reset == SYNC_STAGES |->
+      cond_o[qei_pkg::PIN_A] == (swap_i
+        ? ($past(pins_i[qei_pkg::PIN_B], SYNC_STAGES) ^ invert_i[qei_pkg::PIN_B])
+        : ($past(pins_i[qei_pkg::PIN_A], SYNC_STAGES) ^ invert_i[qei_pkg::PIN_A])))
+  else $error("qei_input_cond: line A is not the selected pin two edges back");
+
+  a_b_from_pin :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    edges_since_reset == SYNC_STAGES |->
+      cond_o[qei_pkg::PIN_B] == (swap_i
+        ? ($past(pins_i[qei_pkg::PIN_A], SYNC_STAGES) ^ invert_i[qei_pkg::PIN_A])
+        : ($past(pins_i[qei_pkg::PIN_B], SYNC_STAGES) ^ invert_i[qei_pkg::PIN_B])))
+  else $error("qei_input_cond: line B is not the selected pin two edges back");
+  // verilog_format: on
 `endif
 
 endmodule
