@@ -8,12 +8,17 @@ Block diagram
 One clock domain. Active-low asynchronous reset, asserted asynchronously
 and released through a two-flop synchronizer, built as three chains and
 a 2-of-3 vote so that one upset in it neither resets the block nor holds
-it in reset. Two machines share one
-program store and one input sample::
+it in reset. A second synchronizer of the same build, released at the
+same edge, gives the ready flag that keeps the program store's write path
+(which has no reset) shut while the block is in reset. Two machines share
+one program store and one input sample::
+
+   rst_ni --> ec_rst_sync x2: block reset, and the ready flag that
+              masks prog_req_i.valid while the block is in reset
 
                       +-----------------------------+
    prog_req_i ------->| ec_prog_store               |---> prog_err_o
-                      | 2 banks x 64 x 32, guard    |
+    (masked by ready) | 2 banks x 64 x 32, guard    |
                       +--port A--------------port B-+
                            |                  |
    in_i --> input  ------> v                  v
@@ -22,18 +27,20 @@ program store and one input sample::
                      | (sy-I)    |  slot,  | (sy-S)    |---> checked write
                      | ec_vpc    |  vpc    |           |        |
                      +-----------+         +-----------+        v
-                        ^    ^                   ^       +--------------+
-   cfg_req_i --+--> ec_switch_ctrl A ------------+       | ec_out_ports |
-               |        (pipeline)               |       | 3 copies,    |--> out_o
-               +--> ec_switch_ctrl B ------------+       | voted        |
-                        (checker, guard)                 +--------------+
-                  A == B compared every cycle                   ^
+                        ^    ^                   ^       +----------------+
+   cfg_req_i --+--> ec_switch_ctrl A ------------+       | ec_out_ports   |
+               |        (loads the pipeline)     |       | commit, 3      |--> out_o
+               +--> ec_switch_ctrl B ------------+       | copies, voted  |
+                        (loads the checker)              +----------------+
+                  both: stop fetch, store guard                 ^
+                  A == B compared every cycle                   |
                   cfg_ack_o = ack A and ack B                   |
                                                  +---------------+
-                     mismatch causes ----------->| ec_fault_ctrl |--> fault_o
-                                                 | two flops, OR |--> fault_cause_o
-                                                 +---------------+
-                                                   stops fetch, forces SAFE_OUT
+        mismatch causes, bank compare ---------->| ec_fault_ctrl |------> fault_cause_o
+                                                 | two flops, OR |--OR--> fault_o
+                                                 +---------------+   ^
+                                                   stops fetch,      A != B (switch
+                                                   forces SAFE_OUT   copies, live)
 
 Units, one module a file:
 
@@ -49,7 +56,8 @@ ec_pipe        the pipelined engine (sy-I)
 ec_shadow      the checker, the unpipelined specification machine (sy-S)
 ec_switch_ctrl run-time bank switch sequencer; two copies
 ec_fault_ctrl  fault latch, cause record
-ec_out_ports   eight output registers, three copies, bitwise vote
+ec_out_ports   eight output registers, three copies with a commit register
+               each, bitwise vote
 ec_rst_sync    reset synchronizer
 echo_check     top level
 ============== ===============================================================
@@ -234,9 +242,10 @@ retires in cycle::
 
 where FILL_LATENCY = 3 (EX to RT), BRANCH_PENALTY = 4 and B is the
 number of taken branches among the first n - 1 retirements. An OUT write
-reaches ``out_o`` one cycle after its RT cycle. After a switch, fetch
-starts in cycle 6 of the switch (see below), so the first instruction of
-the new program retires in cycle 9.
+reaches ``out_o`` two cycles after its RT cycle (the output ports' commit
+stage, then the copies). After a switch, fetch starts in cycle 6 of the
+switch (see below), so the first instruction of the new program retires
+in cycle 9.
 
 Virtual PC (ec_vpc)
 ===================
@@ -319,25 +328,33 @@ change only the cycles in which later results appear. In every cycle,
 retiring or not, it compares its PC with vpc, and its own branch flag
 with BR's taken flag, except in a load cycle, where both PCs are
 overwritten (see Fault handling). The checker's flag is set at the edge
-closing a cycle in which it agreed on a zero result, just as BR takes
-the branch RT resolved; a difference counts as a PC mismatch. Without it
-a spurious taken flag in BR, redirecting to the PC the checker already
-holds, would replay a stretch of program unflagged.
+closing a retirement with its own zero result, just as BR takes the
+branch RT resolved; a difference counts as a PC mismatch. Without it a
+spurious taken flag in BR, redirecting to the PC the checker already
+holds, would replay a stretch of program unflagged. The taken-flag
+compare also sees a zero-flag upset, one cycle later in BR; the zero
+compare flags it in the RT cycle, before the redirect. For single upsets
+the two overlap: the upset campaign's deliberate test bug that removes
+the zero compare gives the same figure.
 
-When all three agree it writes its own result into its own file, steps
-its PC, and, for an OUT address, raises the checked-write strobe that
-loads the output port. On any mismatch it neither writes nor steps, and
-the mismatch causes go to the fault controller. It takes nothing from the
-pipeline except the retire slot's valid bit, write address, data and
-zero flag, vpc and BR's taken flag (to compare), and the in-operand (to
-execute). It loads PC
-and bank, and clears its register file, in the same cycle as the
-pipeline.
+On every retirement it writes its own result into its own file and
+steps its PC from its own zero flag; when all compares agree it also
+raises, for an OUT address, the checked-write strobe that loads the
+output port. The write and the step do not wait for the compare: after
+any mismatch the block stays faulted until a clearing load or a reset,
+which reload both machines, so only the output-port write is gated by
+it, and the compare feeds only the fault flops and the output ports'
+commit registers (see Timing). The mismatch causes go to the fault
+controller. The checker takes nothing from the pipeline except the retire
+slot's valid bit, write address, data and zero flag, vpc and BR's taken
+flag (to compare), and the in-operand (to execute). It loads PC and bank,
+and clears its register file, in the same cycle as the pipeline.
 
-An OUT write reaches ``out_o`` at the end of its RT cycle when the checker
-agrees, and so appears on the pin in the cycle after RT. A mismatch in
-that cycle drops the write, sends the outputs to SAFE_OUT and latches the
-fault.
+An OUT write that the checker agrees on is committed at the end of its RT
+cycle and shows on the pin two cycles after RT. A mismatch in that cycle
+drops the write, commits SAFE_OUT and latches the fault: ``fault_o`` rises
+in the cycle after RT, the pins go to SAFE_OUT one cycle later, and no
+unchecked value ever reaches them.
 
 Program store (ec_prog_store)
 =============================
@@ -366,7 +383,18 @@ cycle after the write was presented), when its bank is:
 
 After reset, before the first switch, the engine is halted and both banks
 are writable. A write in cycle 0 of a switch (the request is not yet
-captured) to the bank being switched to is accepted.
+captured) to the bank being switched to is accepted. A write presented
+while the block is in reset (``rst_ni`` low, or the two release cycles) is
+dropped without ``prog_err_o``: the top level masks the request's valid
+bit with the ready flag of the second reset synchronizer, a flop output
+cleared by the reset and set at the edge that releases the block.
+
+The guard reads both switch copies: the engine counts as started, and a
+switch as pending, when either copy says so, so an upset in either flag
+cannot open the guard. The pending bank is one bank, copy B's while B is
+pending, else copy A's: an upset in the captured bank of a pending copy
+can open the guard for the real pending bank for one cycle, in which
+``fault_o`` already rises (the live compare of the copies).
 
 Run-time switch (ec_switch_ctrl, two copies)
 ============================================
@@ -381,8 +409,9 @@ cycle  state             action
 0      IDLE              fields captured at the closing edge
 1-4    DRAIN             fetch stopped; in-flight slots retire and resolve
 5      LOAD              fetch stopped; both machines take PC and bank;
-                         with clear, both register files and the output
-                         ports are cleared and the fault is cleared
+                         with clear, both register files and the fault
+                         are cleared and the output ports commit SAFE_OUT
+                         (on ``out_o`` from cycle 7)
 6      ACK               cfg_ack_o high; fetch restarts at the entry PC
                          unless a fault is latched
 ====== ================= ================================================
@@ -405,33 +434,44 @@ latency is fixed at six, whatever the pipe holds. A branch resolving in
 cycles 0 to 4 is overridden by the load. The first request after reset
 starts the engine.
 
-Copy A drives the pipeline (fetch stop, load); copy B drives the checker
-(load) and the store's guard. Their whole state (switch_status_t) is
-compared every cycle; a difference is a switch mismatch. cfg_ack_o is the
-AND of both copies' ack, so one upset can only withhold ack, and it is
-flagged.
+Copy A loads the pipeline, copy B the checker. Both stop fetch (fetch
+stop is the OR of the copies and the latched fault) and both feed the
+store's guard (see Program store), each on its protective side. Their
+whole state (switch_status_t) is compared every cycle; a difference is a
+switch mismatch, and it raises ``fault_o`` in that same cycle. cfg_ack_o
+is the AND of both copies' ack, so one upset can only withhold ack, and
+``fault_o`` reports it in the cycle ack drops.
 
 Fault handling (ec_fault_ctrl)
 ==============================
 
-Any mismatch (write address, write data, PC, or the two switch copies)
-latches the fault at the end of the mismatching cycle. ``fault_o`` is the
-OR of two fault flops; ``fault_cause_o`` holds the cause bits of the first
-mismatching cycle. While the fault is latched fetch is stopped (in-flight
+Any mismatch (write address, write data or zero flag, PC or branch flag,
+the two machines' bank selects, or the two switch copies) latches the
+fault at the end of the mismatching cycle. ``fault_o`` is the OR of two
+fault flops and of the live compare of the two switch copies: a switch
+copy upset can show on ``cfg_ack_o`` in its own cycle, so ``fault_o``
+rises in that cycle too, and the latch holds it from the next.
+``fault_cause_o`` holds the cause bits of the first mismatching cycle (a
+bank difference counts as a PC mismatch: the bank is part of where each
+machine fetches). While the fault is latched fetch is stopped (in-flight
 slots drain and are still compared) and the output ports hold SAFE_OUT;
 in the mismatching cycle itself the checked write is dropped and the
-output ports already load SAFE_OUT, so the pins are safe from the next
-cycle on.
+output ports commit SAFE_OUT, so ``fault_o`` is high from the next cycle
+and the pins are at SAFE_OUT from the cycle after.
 
 Only reset, or a switch with clear set (at its load cycle), clears the
 fault; fault flop A is cleared by copy A's clearing load, flop B by copy
 B's. A mismatch in the same cycle as the clearing load wins, and the
 cause record keeps the first cause. The PC compare is not counted in a
-load cycle (both PCs are overwritten at that edge with the pipe empty),
-so a checker whose PC was left behind by the fault it reported does not
-block the clearing switch. A switch without clear completes and
-acknowledges but leaves the fault and the fetch stop in place. Reset drives ``out_o`` to SAFE_OUT asynchronously
-through the output flops' asynchronous reset.
+load cycle (both PCs are overwritten at that edge with the pipe empty).
+In a recovery load, a load cycle of both copies while the fault is
+latched, neither are the bank compare and the copies' ``started`` flags
+(both rewritten at that edge), so a machine or a copy left behind by the
+upset it reported does not block the clearing switch. Without a latched
+fault a bank or ``started`` difference in a load cycle is a new upset and
+counts: in that cycle it still steers the store's guard. A switch without clear completes and acknowledges but leaves the
+fault and the fetch stop in place. Reset drives ``out_o`` to SAFE_OUT
+asynchronously through the output flops' asynchronous reset.
 
 Output ports (ec_out_ports)
 ===========================
@@ -442,6 +482,20 @@ value each cycle, so a single upset is masked and repaired the next cycle.
 Priority: safe (fault, mismatch or clearing load) over a checked write,
 over hold.
 
+Each copy loads from a commit register of its own: the checker's write
+strobe, port index, value and the safe request are registered at the end
+of the RT cycle into three commit registers, and the copies take them at
+the next edge. The compare so ends at a few flops instead of 384 copy
+flops (the timing fix of the Implementation page), and an upset in one
+commit register reaches one copy only and is outvoted. The price is one
+cycle of pin latency: a checked write shows two cycles after RT.
+
+::
+
+   RT cycle t           t+1                  t+2
+   compare, agree  -->  commit_q[0..2]  -->  copy_q[0..2] --> vote --> out_o
+   (mismatch: safe)     (one per copy)       (three copies)
+
 Upset policy
 ============
 
@@ -450,16 +504,21 @@ store arrays, the input sample and the in-operand fields of the pipeline
 slots. Every other bit is covered:
 
 * state that decides what both machines do is held once per machine and
-  compared: pc and PC, bank selects, the register files, the switch
-  controller (two copies compared as a whole);
+  compared: pc and PC, the bank selects (compared with each other in
+  every cycle), the register files, the switch controller (two copies
+  compared as a whole);
 * the pipeline's zero flags and BR's taken flag, which decide branches
   and so which instruction runs next, are compared with the checker's
   own (with the write data, and with the PC);
-* state that drives a pin is voted (output ports) or combined so that one
-  upset can only move the pin to its safe side (``fault_o`` is an OR,
-  ``cfg_ack_o`` an AND);
-* the reset synchronizer is three chains and a vote: an upset in one
-  chain is outvoted and the chain refills within two edges.
+* state that drives a pin is voted (output ports and their commit
+  registers) or combined so that one upset can only move the pin to its
+  safe side (``fault_o`` is an OR, ``cfg_ack_o`` an AND), and a switch
+  copy difference raises ``fault_o`` in the cycle it can first show;
+* state that opens a path (fetch, the store's write guard) reads both
+  switch copies on the protective side;
+* the reset synchronizer and the ready synchronizer are three chains and
+  a vote each: an upset in one chain is outvoted and the chain refills
+  within two edges.
 
 The counted pins are ``out_o``, ``fault_o`` and ``cfg_ack_o``;
 ``prog_err_o`` and ``fault_cause_o`` are diagnostic. The program store
@@ -471,11 +530,93 @@ Each upset is classed against an upset-free run of the same seed: masked
 than the first cycle a counted pin differed), missed (a counted pin
 differed first, or differed with no fault) and latent (no pin difference
 and no fault, but architectural state differs at the end; counted with
-masked and reported on its own line). A pin that differs only by being
-on its safe side (``cfg_ack_o`` low, ``out_o`` at SAFE_OUT) in the cycle
-before ``fault_o`` rises counts as flagged: a switch copy's state upset
-in ACK drops ``cfg_ack_o`` at once, while the fault flop, registered,
-rises one cycle later, and no wrong value has reached a pin.
+masked and reported on its own line). No exception is made for a pin on
+its safe side: the cases below show ``fault_o`` rising no later than any
+counted pin.
+
+Cases reasoned through
+----------------------
+
+Reasoned from the RTL before the campaign's first run (not simulated
+one by one); each row gives the outcome for a single upset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - what happens
+     - outcome
+   * - a mismatch in the cycle of a checked write
+     - the checker does not agree, so its write strobe stays low; every
+       mismatch bit (the switch compare too, which the checker does not
+       see) makes the output ports commit SAFE_OUT, which wins over a
+       write. ``fault_o`` is high from the next cycle (from the same
+       cycle for a switch difference), the pins are at SAFE_OUT one cycle
+       later and never show the unchecked value. Both register files may
+       have been written; the fault holds until a clearing load or a
+       reset reloads both machines
+     - flagged
+   * - a fault-flop upset during a clearing load
+     - a latched fault with one flop flipped to 0: the other flop holds
+       ``fault_o`` and both clear at the load edge, as without the upset.
+       No fault and one flop flipped to 1 in the load cycle: ``fault_o``
+       is high for that cycle and the clear (no mismatch) resets the flop
+       at the load edge; the output ports already commit SAFE_OUT for the
+       clearing load. Outside a load cycle the flipped flop holds and the
+       block faults
+     - masked (first case); flagged, pins safe (second)
+   * - a switch-copy upset in the LOAD and ACK cycles
+     - in LOAD the copies differ in that cycle: ``fault_o`` rises at once
+       (the live compare), the latch is set at the load edge (a mismatch
+       wins over the clear) and the output ports commit SAFE_OUT, whatever
+       PC, bank or clear each machine took. In ACK a copy moved out of ACK
+       drops ``cfg_ack_o`` at once (the AND of the copies' decodes) and
+       ``fault_o`` rises in the same cycle from the live compare; the
+       latch alone would rise a cycle later, which is why ``fault_o``
+       takes the compare. One copy can never raise ack early. A flipped
+       ``started`` flag stays different until that copy's next load; the
+       compare leaves it out in a recovery load (both copies loading
+       while the fault is latched), so one clearing switch ends the
+       fault
+     - flagged
+   * - an upset in BR's target while not taken
+     - ``br_target_q`` is cleared in every cycle BR holds no taken branch
+       and is read only when taken (pc redirect and vpc); the flipped bit
+       is overwritten at the next edge. When BR is taken, pc and vpc read
+       the same flop, so a wrong target is a PC mismatch in that cycle
+     - masked (not taken); flagged (taken)
+   * - the checker's taken flag in a load cycle
+     - the PC compare, which holds the taken-flag compare, is not counted
+       in a load cycle; the pipe is empty, so the checker's flag and BR's
+       both reload 0 at the load edge. In any other cycle the flipped flag
+       differs from BR's and is a PC mismatch at once
+     - masked (load cycle); flagged (otherwise)
+   * - a synchronizer-chain upset during release
+     - one of the three chains released one edge early or late, or a
+       stage flipped after release, is outvoted by the other two: the
+       block reset and the ready flag release at the same edge as without
+       the upset, and the chain refills within two edges. While ``rst_ni``
+       is low the flops are held cleared
+     - masked
+
+Found by the same reasoning and closed in the RTL: the bank selects were
+compared only through the words each machine fetched, so a flip of one
+machine's bank during a switch's drain (nothing retires, the load
+overwrites it) went unseen while the store guard treated both banks as
+active and dropped the reload of the bank to be run next; both machines
+then ran the stale words alike. The bank selects are now compared in
+every cycle but a recovery load. Skipping them in every load cycle would
+let a flip in the load cycle itself go unseen while it steers the guard
+(the upset campaign found that class too), so the exemption needs a
+latched fault. The upset campaign (bench ``echo_check_upset``) found the
+same class on the previous RTL in a run focused on ``u_pipe.bank_q``.
+
+A flipped bank select still makes the store guard treat both banks as
+active in the cycle of the flip, so a program write in that cycle is
+dropped (``prog_err_o`` pulses) while ``fault_o`` rises at the next edge.
+Recovery from any fault therefore reloads the bank to be run (a dropped
+write is reported by ``prog_err_o``) before the clearing switch; a
+clearing switch alone restores the machines, not the store's contents.
 
 Targets
 =======
@@ -493,5 +634,9 @@ clock                           400 MHz on ASAP7, slow and fast corners, routed,
 
 Timing: the two long paths are single-cycle by structure: EX (store read,
 128-to-1 word select, operand select, ALU, zero detect) and the checker
-step (store read, register read, ALU, compare, fault and output enables).
-A miss is fixed in the RTL, never by a multicycle path or a slower clock.
+step (store read, register read, ALU, compare). The checker's register
+file write and PC step do not wait for the compare, and the compare ends
+at the fault flops and the output ports' commit registers. A miss is
+fixed in the RTL, never by a multicycle path or a slower clock; the
+constraints, exceptions and layout figures are on the Implementation
+page.

@@ -100,8 +100,13 @@ Pin timing
 ----------
 
 No input reaches an output through logic: every output is a register or
-a few gates after registers (an AND, an OR, a majority), so the port
-constraints see only pin-to-register and register-to-pin paths.
+a few gates after registers (an AND, an OR, a majority, the compare of
+the two switch copies), so the port constraints see only pin-to-register
+and register-to-pin paths. Every output is synchronous to ``clk_i`` and
+meant for a registered neighbour: ``cfg_ack_o`` (a decode of two state
+registers each) and ``fault_o`` (a compare of the two switch copies,
+which step at the same edge) may glitch just after an edge, so they are
+not for an asynchronous input.
 
 ============= ================ ============ ===============================================
 output        driven by        reset value  timing
@@ -113,27 +118,38 @@ cfg_ack_o     AND of both      0            high from cycle 6 of a switch; low f
               decode                        which valid is low; high for cycle 6 alone
                                             if valid was low in any of cycles 1 to 5
 out_o         majority of      SAFE_OUT     a checked OUT write retiring in cycle t shows
-              three flops                   in t + 1; SAFE_OUT from the cycle after a
-                                            mismatch or a clearing load, and held while
-                                            fault_o is high
+              three flops                   in t + 2 (commit, then the copies); SAFE_OUT
+                                            from the second cycle after a mismatch or a
+                                            clearing load, and held while the fault is
+                                            latched
 fault_o       OR of two flops  0            high from the cycle after the first
-                                            mismatching cycle; low from cycle 6 of a
-                                            clearing switch with no mismatch in cycle 5
+              and the switch                mismatching cycle, and in every cycle the
+              copies' compare               two switch copies differ (the cycle an upset
+                                            in one can first show on cfg_ack_o); low from
+                                            cycle 6 of a clearing switch with no mismatch
+                                            in cycle 5
 fault_cause_o one register     0            the first mismatching cycle's causes, from the
-                                            cycle fault_o rises; cleared with fault_o
+                                            cycle after it (one cycle after fault_o for
+                                            a switch-copy difference); cleared with
+                                            fault_o
 ============= ================ ============ ===============================================
 
 An instruction I whose slot retires (RT) in cycle t::
 
-   cycle                t-3   t-2   t-1   t     t+1   t+2
+   cycle                t-3   t-2   t-1   t     t+1   t+2   t+3
    slot of I            EX    P3    P2    RT    BR (if taken)
    checker agrees, I writes OUT k:
-     out_o[k]           old   old   old   old   new   new
-     fault_o            0     0     0     0     0     0
+     commit registers   .     .     .     .     write .
+     out_o[k]           old   old   old   old   old   new   new
+     fault_o            0     0     0     0     0     0     0
    checker disagrees:
-     out_o              old   old   old   old   SAFE  SAFE
-     fault_o            0     0     0     0     1     1
-     fault_cause_o      0     0     0     0     cause cause
+     commit registers   .     .     .     .     safe  safe
+     out_o              old   old   old   old   old   SAFE  SAFE
+     fault_o            0     0     0     0     1     1     1
+     fault_cause_o      0     0     0     0     cause cause cause
+
+No wrong value can show in cycle t + 1: the pins still hold values that
+were checked before, and fault_o already reports the mismatch.
 
 A run-time switch, counted from cycle 0 (the cycle whose closing edge
 first samples ``cfg_req_i.valid`` high); the Architecture page gives the
@@ -146,10 +162,11 @@ cycle at the pins
       edge; the guard does not yet protect the captured bank
 1-5   fetch stopped; a write to the captured bank is dropped
 5     closing edge: both machines load PC and bank; with clear, both
-      register files, out_o and the fault clear (a mismatch in cycle 5
-      keeps the fault)
+      register files and the fault clear (a mismatch in cycle 5 keeps the
+      fault) and the output ports commit SAFE_OUT
 6     cfg_ack_o high; first fetch at entry_pc unless a fault is latched
-9     first retirement of the new program; its OUT write shows in cycle 10
+7     with clear: out_o at SAFE_OUT
+9     first retirement of the new program; its OUT write shows in cycle 11
 ===== ======================================================================
 
 Reset
@@ -162,9 +179,16 @@ goes through the synchronizer: the block leaves reset on the second rising
 edge that sees ``rst_ni`` high, so the third such edge is the first to
 sample ``cfg_req_i`` and ``in_i``. After reset the engine is halted, both
 banks are writable, and the first switch starts it. The program arrays
-and their write path have no reset: they hold their words through a
-reset, and a program write presented during reset or release is written
-(``prog_err_o`` stays low).
+have no reset: they hold their words through a reset. A block in reset
+ignores its inputs: a program write presented while ``rst_ni`` is low or
+in the two release cycles is dropped, and ``prog_err_o`` stays low. The
+write path reads a ready flag for this, the output of a second reset
+synchronizer (``u_ready_sync``) released at the same edge as the block,
+never the reset net itself; the third rising edge that sees ``rst_ni``
+high is the first to take a program write, as it is for ``cfg_req_i``.
+A write in the cycle in which ``rst_ni`` falls may leave its one word
+old, new or mixed (the ready flag falls asynchronously); the host
+reloads the program after a reset.
 
 Package ec_pkg
 ==============
@@ -466,10 +490,14 @@ out_idx_o    out logic [2:0]           comb.: its port index, wa[2:0]
 out_data_o   out ec_pkg::data_t        comb.: its value (the checker's result)
 ============ === ===================== ==============================================
 
-The checker agrees when ``retire_i.valid`` is high and no mismatch bit is
-set; only then does it write its register file (R and OUT addresses) and
-step its PC; ``taken_q`` is set at the edge closing an agreeing cycle
-with a zero result. Registers ``pc_q``, ``bank_q`` and ``taken_q`` reset
+On every valid retirement (``retire_i.valid``) the checker writes its own
+result into its register file (R and OUT addresses) and steps its PC
+(its own zero flag: target, else PC + 1); ``taken_q`` is set at the edge
+closing a retirement with its own zero result. The write and the step do
+not wait for the compare: a mismatch latches the fault, which holds until
+a clearing load or a reset reloads both machines. The checker agrees when
+``retire_i.valid`` is high and no mismatch bit is set; only then is
+``out_we_o`` high. Registers ``pc_q``, ``bank_q`` and ``taken_q`` reset
 to zero; register file ``u_rf`` to ``rf_reset_values(CFG)``.
 
 ec_switch_ctrl
@@ -531,14 +559,19 @@ port       dir type              meaning
 we_i       in  logic             checked write
 idx_i      in  logic [2:0]       port index
 data_i     in  ec_pkg::data_t    value
-safe_i     in  logic             every port to SAFE_OUT at the edge; wins over
-                                 we_i
+safe_i     in  logic             every port to SAFE_OUT; wins over we_i
 out_o      out ec_pkg::out_vec_t bitwise majority of the three copies
 ========== === ================= ==============================================
 
-Per port, at the edge: safe, else the checked write, else the voted value
-(which repairs a single upset copy). Reset loads SAFE_OUT into all three
-copies asynchronously.
+A request (``safe_i``, or ``we_i`` with ``idx_i`` and ``data_i``) is taken
+at the edge into three commit registers ``commit_q[c]`` (fields safe, we,
+idx, data), one per copy; at the next edge each copy ``copy_q[c]`` loads,
+per port, from its own commit register: safe, else the checked write,
+else the voted value (which repairs an upset copy). A request sampled at
+edge e therefore shows on ``out_o`` after edge e + 1, and an upset in one
+commit register reaches one copy only. Reset loads SAFE_OUT into all
+three copies asynchronously and a SAFE request into every commit
+register.
 
 ec_rst_sync
 -----------
@@ -563,30 +596,48 @@ Top-level wiring
 ============================ =====================================================
 signal                       source
 ============================ =====================================================
-reset of every unit          ec_rst_sync ``rst_no``
+reset of every unit          ec_rst_sync ``u_rst_sync`` ``rst_no``
+program write ready          a second ec_rst_sync, ``u_ready_sync``, on the raw
+                             reset; its ``rst_no`` is data only
 input sample                 ``in_i`` registered every cycle, reset to 0; to the
                              pipeline's ``in_sample_i``
 store port A                 pipeline ``imem_bank_o``, ``imem_addr_o``
 store port B                 checker ``imem_bank_o``, ``imem_addr_o``
-fetch stop of the pipeline   switch A ``fetch_stop_o`` OR ``fault_o``
+program write request        ``prog_req_i`` with valid ANDed with the ready flag
+fetch stop of the pipeline   switch A ``fetch_stop_o`` OR switch B
+                             ``fetch_stop_o`` OR the latched fault
 pipeline load, pc, bank      switch A ``load_o``, ``load_pc_o``, ``load_bank_o``
 pipeline clear               switch A ``clear_o``
 checker load, PC, bank       switch B ``load_o``, ``load_pc_o``, ``load_bank_o``
 checker clear                switch B ``clear_o``
 checker retire, vpc, taken   pipeline ``retire_o``, ``vpc_o``, ``br_taken_o``
-store guard                  switch B ``started_o``, ``pending_o``,
-                             ``pending_bank_o``; banks of both machines
-switch mismatch              ``status_o`` of A differs from B's
-fault mismatch_i             checker ``mismatch_o``, with the switch mismatch
-                             ORed into ``switch_mismatch``
+store guard                  started: A OR B ``started_o``; pending: A OR B
+                             ``pending_o``; pending bank: B's
+                             ``pending_bank_o`` while B is pending, else A's;
+                             banks of both machines
+recovery load                switch A ``load_o`` AND switch B ``load_o`` AND
+                             the latched fault
+switch mismatch              ``status_o`` of A differs from B's; the
+                             ``started`` fields are left out in a recovery
+                             load
+bank mismatch                pipeline ``imem_bank_o`` differs from the
+                             checker's, in every cycle but a recovery load
+fault mismatch_i             checker ``mismatch_o``, with the bank mismatch
+                             ORed into ``pc_mismatch`` and the switch
+                             mismatch into ``switch_mismatch``
 fault clear_i                {switch B ``clear_o``, switch A ``clear_o``}
 output port write            checker ``out_we_o``, ``out_idx_o``, ``out_data_o``
-output port safe             ``fault_o`` OR any mismatch bit OR either clear
+output port safe             the latched fault OR any mismatch bit OR either
+                             clear
+``fault_o``                  the latched fault (ec_fault_ctrl ``fault_o``) OR
+                             the switch mismatch
 cfg_ack_o                    switch A ``ack_o`` AND switch B ``ack_o``
 ============================ =====================================================
 
-Switch A's guard outputs and switch B's ``fetch_stop_o`` drive nothing;
-any difference between the copies shows in ``status_o``.
+Every output of both switch copies drives logic, each combined on its
+protective side (stop fetch, guard a bank); any difference between the
+copies also shows in ``status_o`` and raises ``fault_o`` in the same
+cycle.
 
 Assertions
 ==========
@@ -594,6 +645,9 @@ Assertions
 Each module ends with its assertions on handshakes and invariants inside
 ```ifndef SYNTHESIS``: concurrent SVA in the sequential units, deferred
 immediate assertions (``assert final``) in the combinational ones and on
-combinational reads. Elaboration and the proofs read the RTL with
+combinational reads. Every signal that only an assertion reads is
+declared inside that guard, so the synthesis view (``-DSYNTHESIS``) is
+lint-clean on its own: Verilator ``-Wall`` and slang ``-Weverything`` pass
+on both views. Elaboration and the proofs read the RTL with
 ``SYNTHESIS`` defined; the proofs carry their own single-expression
 properties in the formal harness.

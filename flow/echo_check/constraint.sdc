@@ -18,9 +18,13 @@ foreach port_group $sync_inputs {
 set out_budget [expr {0.40 * $clk_period}]
 set_output_delay $out_budget -clock clk_i [all_outputs]
 
-# rst_ni reaches only the clear pins of the reset synchronizer's first
-# flops: its assertion is asynchronous by design and its release is
-# re-timed by the synchronizer chains, whose outputs are timed as ordinary
-# paths (recovery and removal at every other flop). No path from rst_ni is
-# a timed data path, so it is excluded.
+# rst_ni reaches only the clear pins of the flops of the two reset
+# synchronizers (block reset and program-write ready flag): its assertion
+# is asynchronous by design and its release is re-timed by the synchronizer
+# chains, whose outputs are timed as ordinary paths (recovery and removal
+# at every other flop, data into the program store's write path). No path
+# from rst_ni is a synchronous data path, so it is excluded. Its assertion
+# reaches the store's write enable through the ready flag's clear: a write
+# in the cycle reset falls may leave its one word undefined, as the
+# specification states (the host reloads after a reset).
 set_false_path -from [get_ports rst_ni]

@@ -74,16 +74,17 @@ module ec_shadow #(
   assign data_differs = result != retire_i.wd;
   assign zero_differs = result_zero != retire_i.zero;
 
-  // The checker resolves each branch it agrees on, as BR does one cycle
-  // after RT. BR's taken flag is the one pipeline flop whose upset could
-  // replay or skip a stretch of program with vpc still equal to the
-  // checker's PC (a spurious redirect to the PC the checker holds), so it
-  // is compared with the checker's own, as part of the PC compare.
+  // The checker resolves each branch it executes from its own zero flag, as
+  // BR does one cycle after RT. BR's taken flag is the one pipeline flop
+  // whose upset could replay or skip a stretch of program with vpc still
+  // equal to the checker's PC (a spurious redirect to the PC the checker
+  // holds), so it is compared with the checker's own, as part of the PC
+  // compare.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       taken_q <= 1'b0;
     end else begin
-      taken_q <= agree && result_zero;
+      taken_q <= retire_i.valid && result_zero;
     end
   end
 
@@ -98,9 +99,12 @@ module ec_shadow #(
   assign agree = retire_i.valid && (mismatch == '0);
 
   // ---------------------------------------------------------------------------
-  // Shadow register file: written with the checker's own result on agreement
+  // Shadow register file: written with the checker's own result on every
+  // retirement. The write and the PC step need not wait for the compare: a
+  // mismatch latches the fault, which holds until a clearing load or a reset
+  // reloads both machines, so only the output-port write is gated by it.
   // ---------------------------------------------------------------------------
-  assign rf_we = agree && ec_pkg::is_writable(instr.wa);
+  assign rf_we = retire_i.valid && ec_pkg::is_writable(instr.wa);
   assign rf_waddr = ec_pkg::rf_index(instr.wa);
 
   ec_regarray #(
@@ -121,7 +125,7 @@ module ec_shadow #(
   );
 
   // ---------------------------------------------------------------------------
-  // PC and bank: a load wins over a step; the PC steps only on agreement
+  // PC and bank: a load wins over a step; the PC steps on every retirement
   // ---------------------------------------------------------------------------
   always_comb begin
     pc_d   = pc_q;
@@ -129,7 +133,7 @@ module ec_shadow #(
     if (load_i) begin
       pc_d   = load_pc_i;
       bank_d = load_bank_i;
-    end else if (agree) begin
+    end else if (retire_i.valid) begin
       pc_d = result_zero ? instr.target : pc_q + ec_pkg::pc_t'(1);
     end
   end
@@ -163,9 +167,12 @@ module ec_shadow #(
   a_write_needs_retire :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_we_o |-> retire_i.valid);
 
-  // The PC moves only on agreement or load, the bank only on load.
-  a_pc_steps_on_agree_or_load :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !agree && !load_i |=> $stable(pc_q));
+  // The PC moves only on a retirement or a load, the bank only on a load.
+  // verilog_format: off
+  a_pc_steps_on_retire_or_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !retire_i.valid && !load_i |=> $stable(pc_q));
+  // verilog_format: on
 
   a_bank_changes_on_load :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !load_i |=> $stable(bank_q));

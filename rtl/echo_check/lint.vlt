@@ -21,3 +21,9 @@ lint_off -rule SYNCASYNCNET -file "*/echo_check.sv" -match "*rst_ni*"
 // The synchronized reset is sampled only by the top level's assertions, in
 // their disable iff clause; no logic uses it as data.
 lint_off -rule SYNCASYNCNET -file "*/echo_check.sv" -match "*rst_sync_n*"
+
+// Without HAS_RESET (the program banks) the wrapper keeps rst_ni and
+// clear_i so that every array has one port list; that variant reads them
+// only in its assertions, which the synthesis view leaves out.
+lint_off -rule UNUSEDSIGNAL -file "*/ec_regarray.sv" -match "*Signal is not used: 'rst_ni'*"
+lint_off -rule UNUSEDSIGNAL -file "*/ec_regarray.sv" -match "*Signal is not used: 'clear_i'*"
