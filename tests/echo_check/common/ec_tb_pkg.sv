@@ -20,13 +20,19 @@ package ec_tb_pkg;
       stop_at_limit = fatal_at_limit;
     endfunction
 
-    function void error(string message);
+    // A bench that extends the report may add context to each line; at the
+    // limit, before_stop() prints what the bench has measured so far.
+    virtual function void error(string message);
       errors++;
       if (errors <= report_limit) $display("ERROR %s", message);
       if (stop_at_limit && errors >= report_limit) begin
+        before_stop();
         $display("TEST FAILED: %0d errors", errors);
         $fatal(1, "too many errors");
       end
+    endfunction
+
+    virtual function void before_stop();
     endfunction
 
     // One four-state compare (!==) in a bench cycle; the error line is built

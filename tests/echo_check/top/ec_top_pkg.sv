@@ -1,7 +1,7 @@
 // Top-level bench of echo-check: knobs, random number source, program
 // generator, reference model of the unpipelined machine with its cycle
 // timing, switch and store guard, driver, monitors, scoreboard with the two
-// target meters, cover counters and the random test.
+// target meters, cover counters and covergroups, and the random test.
 package ec_top_pkg;
 
   typedef ec_pkg::data_t data_t;
@@ -19,6 +19,43 @@ package ec_top_pkg;
   localparam int DRAIN_CYCLES = int'(ec_pkg::DRAIN_CYCLES);
   localparam int ACK_LATENCY = int'(ec_pkg::SWITCH_ACK_LATENCY);
   localparam int MAX_ERRORS = 10;
+
+  // Values the covergroups sample (ec_cover): where an operand comes from,
+  // and the kind of a dropped write, of a same-cycle access and of a fault.
+  localparam int SRC_BYPASS = 0;  // a writer still in flight (P3, P2 or RT)
+  localparam int SRC_REGFILE = 1;  // the writer retired early: a squash between
+  localparam int SRC_INPUT = 2;  // an IN address: the input sample, never a writer
+  localparam int STAGE_INPUT = 0;
+  localparam int STAGE_P3 = 1;
+  localparam int STAGE_P2 = 2;
+  localparam int STAGE_RT = 3;
+  localparam int STAGE_REGFILE = 4;
+  localparam int SAME_RT_WRITE_R = 0;  // EX reads an R register that RT writes
+  localparam int SAME_RT_WRITE_OUT = 1;  // the same for an OUT register
+  localparam int SAME_SELF_R = 2;  // one instruction reads and writes an R register
+  localparam int SAME_SELF_OUT = 3;  // the same for an OUT register
+  localparam int DROP_ACTIVE = 0;  // at the running bank, no switch pending
+  localparam int DROP_ACTIVE_PENDING = 1;  // at the running bank while a switch is pending
+  localparam int DROP_PENDING = 2;  // at the bank a pending switch will activate
+  localparam int DROP_IN_RESET = 3;  // presented while the block is in reset
+  localparam int CAUSE_WA = 0;
+  localparam int CAUSE_WD = 1;
+  localparam int CAUSE_PC = 2;
+  localparam int CAUSE_SWITCH = 3;
+  localparam int RESET_IDLE_HALTED = 0;  // before the first switch
+  localparam int RESET_IDLE_RUNNING = 1;
+  localparam int RESET_DRAIN = 2;
+  localparam int RESET_LOAD = 3;
+  localparam int RESET_ACK = 4;
+  // Deliberate upsets that leave a difference in place until the next load,
+  // each recovered by one clearing switch.
+  localparam int RECOVER_PIPE_BANK = 0;
+  localparam int RECOVER_CHECKER_BANK = 1;
+  localparam int RECOVER_STARTED_A = 2;
+  localparam int RECOVER_STARTED_B = 3;
+  localparam int WHEN_RUNNING = 0;  // at a random cycle of a running program
+  localparam int WHEN_DRAIN = 1;  // in a drain cycle of the clearing switch
+  localparam int WHEN_LOAD = 2;  // in the load cycle of a switch, no fault latched
 
   // Distinctive safe value on every output port.
   localparam ec_pkg::out_vec_t TB_SAFE_OUT = {
@@ -281,6 +318,216 @@ package ec_top_pkg;
   // ---------------------------------------------------------------------------
   class ec_cover;
     int unsigned count[string];
+
+    // The test plan's cover points as covergroups, counted in the coverage
+    // data file of a --coverage-user build (make coverage); a build without
+    // it samples them and records nothing.
+    int cv_distance;
+    int cv_source;
+    int cv_stage;
+    int cv_switch_cycle;
+    int cv_squash_slot;
+    int cv_in_port;
+    int cv_same_kind;
+    int cv_cause;
+    bit cv_clear;
+    bit cv_faulted;
+    int cv_drop_kind;
+    int cv_reset_state;
+    int cv_recover_kind;
+    int cv_recover_when;
+
+    // A read whose register was written one, two or three instructions
+    // before, by program order, and where its operand came from.
+    covergroup cg_hazard;
+      cp_distance: coverpoint cv_distance {bins one = {1}; bins two = {2}; bins three = {3};}
+      cp_source: coverpoint cv_source {
+        bins bypass = {SRC_BYPASS};
+        bins register_file = {SRC_REGFILE};
+        bins input_sample = {SRC_INPUT};
+      }
+      x_distance_source: cross cp_distance, cp_source;
+    endgroup
+
+    // The operand select of every read: input sample, P3, P2, RT, file.
+    covergroup cg_operand;
+      cp_stage: coverpoint cv_stage {
+        bins input_sample = {STAGE_INPUT};
+        bins p3 = {STAGE_P3};
+        bins p2 = {STAGE_P2};
+        bins rt = {STAGE_RT};
+        bins register_file = {STAGE_REGFILE};
+      }
+    endgroup
+
+    // The switch cycle (0 to 4) in which BR holds a taken branch: the switch
+    // was captured with the branch in BR, RT, P2, P3 or EX.
+    covergroup cg_switch_branch;
+      cp_switch_cycle: coverpoint cv_switch_cycle {
+        bins cycle0 = {0};
+        bins cycle1 = {1};
+        bins cycle2 = {2};
+        bins cycle3 = {3};
+        bins cycle4 = {4};
+      }
+    endgroup
+
+    // An OUT write in a slot squashed by a taken branch, by the slot's stage.
+    covergroup cg_squash_out;
+      cp_slot: coverpoint cv_squash_slot {
+        bins rt = {1}; bins p2 = {2}; bins p3 = {3}; bins ex = {4};
+      }
+    endgroup
+
+    // An IN read of a port whose sample changed in the cycle before.
+    covergroup cg_in_read;
+      cp_port: coverpoint cv_in_port {
+        bins in0 = {0};
+        bins in1 = {1};
+        bins in2 = {2};
+        bins in3 = {3};
+        bins in4 = {4};
+        bins in5 = {5};
+        bins in6 = {6};
+        bins in7 = {7};
+      }
+    endgroup
+
+    covergroup cg_same_cycle_rw;
+      cp_kind: coverpoint cv_same_kind {
+        bins rt_write_r = {SAME_RT_WRITE_R};
+        bins rt_write_out = {SAME_RT_WRITE_OUT};
+        bins self_r = {SAME_SELF_R};
+        bins self_out = {SAME_SELF_OUT};
+      }
+    endgroup
+
+    // A fault of each cause, checked against hand values by the test.
+    covergroup cg_fault;
+      cp_cause: coverpoint cv_cause {
+        bins wa = {CAUSE_WA};
+        bins wd = {CAUSE_WD};
+        bins pc = {CAUSE_PC};
+        bins switch_copies = {CAUSE_SWITCH};
+      }
+    endgroup
+
+    // Every load, with and without clear, with the fault latched or not.
+    covergroup cg_switch_clear;
+      cp_clear: coverpoint cv_clear;
+      cp_faulted: coverpoint cv_faulted;
+      x_clear_faulted: cross cp_clear, cp_faulted;
+    endgroup
+
+    covergroup cg_write_drop;
+      cp_kind: coverpoint cv_drop_kind {
+        bins active = {DROP_ACTIVE};
+        bins active_while_pending = {DROP_ACTIVE_PENDING};
+        bins pending = {DROP_PENDING};
+        bins in_reset = {DROP_IN_RESET};
+      }
+    endgroup
+
+    // The switch state of the cycle in which reset asserts.
+    covergroup cg_reset;
+      cp_state: coverpoint cv_reset_state {
+        bins idle_halted = {RESET_IDLE_HALTED};
+        bins idle_running = {RESET_IDLE_RUNNING};
+        bins drain = {RESET_DRAIN};
+        bins load = {RESET_LOAD};
+        bins ack = {RESET_ACK};
+      }
+    endgroup
+
+    // One clearing switch ends the fault of a difference that stays until
+    // the load: either machine's bank select, either switch copy's started
+    // flag, flipped while running or in the clearing switch's drain; a flip
+    // in the load cycle of a switch with no fault latched is flagged there
+    // and ended by the next clearing switch.
+    covergroup cg_recovery;
+      cp_kind: coverpoint cv_recover_kind {
+        bins pipe_bank = {RECOVER_PIPE_BANK};
+        bins checker_bank = {RECOVER_CHECKER_BANK};
+        bins copy_a_started = {RECOVER_STARTED_A};
+        bins copy_b_started = {RECOVER_STARTED_B};
+      }
+      cp_when: coverpoint cv_recover_when {
+        bins running = {WHEN_RUNNING}; bins drain = {WHEN_DRAIN}; bins load = {WHEN_LOAD};
+      }
+      x_kind_when: cross cp_kind, cp_when;
+    endgroup
+
+    function new();
+      cg_hazard = new();
+      cg_operand = new();
+      cg_switch_branch = new();
+      cg_squash_out = new();
+      cg_in_read = new();
+      cg_same_cycle_rw = new();
+      cg_fault = new();
+      cg_switch_clear = new();
+      cg_write_drop = new();
+      cg_reset = new();
+      cg_recovery = new();
+    endfunction
+
+    function void sample_hazard(int distance, int source);
+      cv_distance = distance;
+      cv_source   = source;
+      cg_hazard.sample();
+    endfunction
+
+    function void sample_operand(int stage);
+      cv_stage = stage;
+      cg_operand.sample();
+    endfunction
+
+    function void sample_switch_branch(int switch_cycle);
+      cv_switch_cycle = switch_cycle;
+      cg_switch_branch.sample();
+    endfunction
+
+    function void sample_squash_out(int slot);
+      cv_squash_slot = slot;
+      cg_squash_out.sample();
+    endfunction
+
+    function void sample_in_read(int port);
+      cv_in_port = port;
+      cg_in_read.sample();
+    endfunction
+
+    function void sample_same_cycle_rw(int kind);
+      cv_same_kind = kind;
+      cg_same_cycle_rw.sample();
+    endfunction
+
+    function void sample_fault(int cause);
+      cv_cause = cause;
+      cg_fault.sample();
+    endfunction
+
+    function void sample_switch_clear(bit clear, bit faulted);
+      cv_clear   = clear;
+      cv_faulted = faulted;
+      cg_switch_clear.sample();
+    endfunction
+
+    function void sample_write_drop(int kind);
+      cv_drop_kind = kind;
+      cg_write_drop.sample();
+    endfunction
+
+    function void sample_reset(int state);
+      cv_reset_state = state;
+      cg_reset.sample();
+    endfunction
+
+    function void sample_recovery(int kind, int when);
+      cv_recover_kind = kind;
+      cv_recover_when = when;
+      cg_recovery.sample();
+    endfunction
 
     function void declare(string name);
       if (!count.exists(name)) count[name] = 0;
@@ -563,6 +810,9 @@ package ec_top_pkg;
     longint cap_cycle;
     bit captured_now;
     bit started;
+    // A deliberate upset of one switch copy's started flag: that copy's flag
+    // is started ^ started_flip[copy] until the next load or reset.
+    bit started_flip[2];
     bit br_in_switch;
     bit valid_low_in_switch;
     bit fields_changed_in_switch;
@@ -575,6 +825,10 @@ package ec_top_pkg;
     int seg_n;
     int seg_b;
     ec_pkg::in_vec_t in_sample;
+    // The sample before in_sample, for the IN-read cover point.
+    ec_pkg::in_vec_t in_sample_prev;
+    // Switch cycle (0 to 4) in which BR held a taken branch, if it did.
+    int br_switch_cycle;
     retire_rec_t rq[$];
     longint hist_cycle[$];
     int hist_wa[$];
@@ -589,6 +843,12 @@ package ec_top_pkg;
     bit fault;
     ec_pkg::fault_cause_t cause;
     ec_pkg::out_vec_t out_pins;
+    // The output ports' commit register: the request of the last cycle,
+    // which reaches the pins at the end of this one.
+    bit commit_safe;
+    bit commit_we;
+    int commit_idx;
+    data_t commit_val;
     bit prog_err;
     longint br_taken_cycle;
     longint first_mismatch_cycle;
@@ -627,6 +887,7 @@ package ec_top_pkg;
       cap_cycle = -100;
       captured_now = 1'b0;
       started = 1'b0;
+      started_flip = '{1'b0, 1'b0};
       pc = 0;
       bank = 1'b0;
       reset_regs(regs);
@@ -645,6 +906,10 @@ package ec_top_pkg;
       fault = 1'b0;
       cause = '0;
       out_pins = TB_SAFE_OUT;
+      commit_safe = 1'b1;
+      commit_we = 1'b0;
+      commit_idx = 0;
+      commit_val = '0;
       prog_err = 1'b0;
       br_taken_cycle = -100;
       last_retire_cycle = -100;
@@ -661,8 +926,31 @@ package ec_top_pkg;
       return seg_start + longint'(seg_n) + longint'(BRANCH_PENALTY * seg_b);
     endfunction
 
+    function bit copy_started(int copy);
+      return started ^ started_flip[copy];
+    endfunction
+
+    // Fetch stop is the OR of both copies' stops (not started, or pending)
+    // and the latched fault.
     function bit fetch_running();
-      return started && !fault && !(sw_state inside {ST_DRAIN, ST_LOAD});
+      return copy_started(0) && copy_started(1) && !fault && !(sw_state inside {ST_DRAIN, ST_LOAD});
+    endfunction
+
+    // A recovery load: the load cycle of both copies with the fault
+    // latched. The bank selects and the copies' started flags are not
+    // compared there (both are written at its edge).
+    function bit recovery_load();
+      return sw_state == ST_LOAD && fault;
+    endfunction
+
+    // The live compare of the two switch copies.
+    function bit copies_differ();
+      return started_flip[0] != started_flip[1] && !recovery_load();
+    endfunction
+
+    // fault_o: the latched fault or the live switch-copy compare.
+    function bit fault_pin();
+      return fault || copies_differ();
     endfunction
 
     function bit pending();
@@ -704,6 +992,54 @@ package ec_top_pkg;
       chk_regs[slot] = value;
     endfunction
 
+    // One machine's bank select flips between two edges; it holds until the
+    // next load or reset.
+    function void upset_bank(bit in_checker);
+      if (in_checker) chk_bank = !chk_bank;
+      else bank = !bank;
+    endfunction
+
+    function void upset_started(int copy);
+      started_flip[copy] = !started_flip[copy];
+    endfunction
+
+    // Cover points of one fetch, from the fetch history (the last four
+    // fetches since the load, oldest first): the operand's stage, the
+    // newest writer of the register by program order, IN reads of a
+    // changing sample, and same-cycle reads and writes of one register.
+    local function void sample_operand_covers(longint c, retire_rec_t rec);
+      int stage;
+      int n;
+      stage = rec.reads_in ? STAGE_INPUT : STAGE_REGFILE;
+      n = hist_cycle.size();
+      if (!rec.reads_in) begin
+        for (int d = 3; d >= 1; d--) begin
+          foreach (hist_cycle[i]) begin
+            if (hist_cycle[i] == c - longint'(d) && hist_wa[i] == rec.ra) stage = d;
+          end
+        end
+      end
+      cov.sample_operand(stage);
+      for (int d = 1; d <= 3 && d <= n; d++) begin
+        if (hist_wa[n-d] == rec.ra) begin
+          if (rec.reads_in) cov.sample_hazard(d, SRC_INPUT);
+          else if (c - hist_cycle[n-d] <= longint'(FILL_LATENCY)) cov.sample_hazard(d, SRC_BYPASS);
+          else cov.sample_hazard(d, SRC_REGFILE);
+          break;
+        end
+      end
+      if (rec.reads_in && in_sample[rec.ra-IN_BASE] != in_sample_prev[rec.ra-IN_BASE])
+        cov.sample_in_read(rec.ra - IN_BASE);
+      if (!rec.reads_in) begin
+        foreach (hist_cycle[i]) begin
+          if (hist_cycle[i] == c - longint'(FILL_LATENCY) && hist_wa[i] == rec.ra)
+            cov.sample_same_cycle_rw(addr_is_out(rec.ra) ? SAME_RT_WRITE_OUT : SAME_RT_WRITE_R);
+        end
+        if (rec.wa == rec.ra)
+          cov.sample_same_cycle_rw(addr_is_out(rec.ra) ? SAME_SELF_OUT : SAME_SELF_R);
+      end
+    endfunction
+
     local function void execute(longint c);
       instr_t word;
       retire_rec_t rec;
@@ -725,6 +1061,7 @@ package ec_top_pkg;
       // n-th retirement of the segment: s + (n - 1) + fill latency + 4 B.
       rec.cycle = retire_due(seg_start, longint'(seg_n) + 1, longint'(seg_b));
       rec.next_pc = rec.taken ? word_target(word) : (pc + 1) % PROG_WORDS;
+      sample_operand_covers(c, rec);
       // Cover: which bypass the operand takes, newest writer first.
       if (!rec.reads_in) begin
         for (int d = 1; d <= 4; d++) begin
@@ -770,7 +1107,9 @@ package ec_top_pkg;
       rq.push_back(rec);
     endfunction
 
-    // The checker executes the retiring instruction from its own state.
+    // The checker executes the retiring instruction from its own state. It
+    // writes its own result and steps on every retirement, agreeing or not;
+    // only an agreeing OUT write goes to the output ports.
     local function void checker_step(retire_rec_t rec, ref ec_pkg::fault_cause_t mm, ref bit out_we,
                                      ref int out_idx, ref data_t out_val);
       instr_t word;
@@ -786,9 +1125,9 @@ package ec_top_pkg;
       if (chk_pc != vpc) mm.pc_mismatch = 1'b1;
       if (wa != rec.wa) mm.wa_mismatch = 1'b1;
       if (result != rec.wd) mm.wd_mismatch = 1'b1;
+      if (!addr_is_in(wa)) chk_regs[rf_slot(wa)] = result;
+      chk_pc = (result == '0) ? word_target(word) : (chk_pc + 1) % PROG_WORDS;
       if (mm == '0) begin
-        if (!addr_is_in(wa)) chk_regs[rf_slot(wa)] = result;
-        chk_pc = (result == '0) ? word_target(word) : (chk_pc + 1) % PROG_WORDS;
         if (addr_is_out(wa)) begin
           out_we  = 1'b1;
           out_idx = wa - OUT_BASE;
@@ -811,7 +1150,9 @@ package ec_top_pkg;
       retire_rec_t rec;
       captured_now = 1'b0;
       if (in_reset) begin
+        if (s.prog_req.valid) cov.sample_write_drop(DROP_IN_RESET);
         reset_state();
+        in_sample_prev = in_sample;
         in_sample = s.in_vec;
         return;
       end
@@ -822,12 +1163,15 @@ package ec_top_pkg;
       if (s.prog_req.valid) begin
         bit hit_active;
         bit hit_pending;
-        hit_active = started && (s.prog_req.bank == bank || s.prog_req.bank == chk_bank);
+        hit_active = (copy_started(0) || copy_started(1)) &&
+            (s.prog_req.bank == bank || s.prog_req.bank == chk_bank);
         hit_pending = pending() && s.prog_req.bank == cap_bank;
         drop = hit_active || hit_pending;
         accept = !drop;
         if (drop) begin
           drops++;
+          if (hit_active) cov.sample_write_drop(pending() ? DROP_ACTIVE_PENDING : DROP_ACTIVE);
+          else cov.sample_write_drop(DROP_PENDING);
           if (hit_active) cov.hit("write_dropped_active_bank");
           if (hit_pending && !hit_active) cov.hit("write_dropped_pending_bank");
         end else begin
@@ -845,6 +1189,7 @@ package ec_top_pkg;
           instr_t squashed;
           squashed = mem[bank][(squash_pc+int'(c-squash_fetch))%PROG_WORDS];
           if (addr_is_out(word_wa(squashed))) begin
+            cov.sample_squash_out(int'(c - squash_fetch));
             cov.hit("out_write_in_squashed_slot");
             if (c == squash_fetch + 1) cov.hit("out_write_squashed_in_rt");
           end
@@ -866,12 +1211,19 @@ package ec_top_pkg;
         // Not counted in a load cycle: both PCs are overwritten at its edge.
         mm.pc_mismatch = 1'b1;
       end
+      // The bank selects, compared in every cycle but a recovery load; a
+      // difference counts with the PC.
+      if (bank != chk_bank && !recovery_load()) mm.pc_mismatch = 1'b1;
+      if (copies_differ()) mm.switch_mismatch = 1'b1;
       if (mm != '0 && first_mismatch_cycle < 0) first_mismatch_cycle = c;
       // Switch controller.
       clear_load = 1'b0;
       this_state = sw_state;
       if (sw_state inside {ST_DRAIN, ST_LOAD}) begin
-        if (br_taken_cycle == c && sw_state == ST_DRAIN) br_in_switch = 1'b1;
+        if (br_taken_cycle == c && sw_state == ST_DRAIN) begin
+          br_in_switch = 1'b1;
+          br_switch_cycle = int'(c - cap_cycle);
+        end
         if (!s.cfg_req.valid) valid_low_in_switch = 1'b1;
         if (s.cfg_req.bank != cap_bank || s.cfg_req.entry_pc != 6'(cap_entry) ||
             s.cfg_req.clear != cap_clear)
@@ -886,6 +1238,7 @@ package ec_top_pkg;
             cap_cycle = c;
             captured_now = 1'b1;
             br_in_switch = br_taken_cycle == c;
+            br_switch_cycle = 0;
             valid_low_in_switch = 1'b0;
             fields_changed_in_switch = 1'b0;
             if (prev_state == ST_ACK) cov.hit("valid_reraised_immediately");
@@ -913,6 +1266,7 @@ package ec_top_pkg;
           hist_wa.delete();
           squash_fetch = -100;
           started = 1'b1;
+          started_flip = '{1'b0, 1'b0};
           if (cap_clear) begin
             reset_regs(regs);
             reset_regs(chk_regs);
@@ -920,7 +1274,11 @@ package ec_top_pkg;
           clear_load = cap_clear;
           cov.hit(cap_clear ? "switch_with_clear" : "switch_without_clear");
           cov.hit(cap_bank ? "switch_to_bank1" : "switch_to_bank0");
-          if (br_in_switch) cov.hit("switch_during_branch_resolve");
+          if (br_in_switch) begin
+            cov.hit("switch_during_branch_resolve");
+            cov.sample_switch_branch(br_switch_cycle);
+          end
+          cov.sample_switch_clear(cap_clear, fault);
           if (valid_low_in_switch) cov.hit("valid_dropped_before_ack");
           if (fields_changed_in_switch) cov.hit("fields_changed_while_pending");
           if (fault)
@@ -939,15 +1297,22 @@ package ec_top_pkg;
       next_fault = (mm != '0) ? 1'b1 : (clear_load ? 1'b0 : fault);
       if (mm != '0 && !fault) cause = mm;
       else if (clear_load && mm == '0) cause = '0;
-      if (fault || mm != '0 || clear_load) out_pins = TB_SAFE_OUT;
-      else if (out_we) out_pins[out_idx] = out_val;
+      // Output ports: a cycle's request (safe, or a checked write) enters
+      // the commit register at its closing edge and the pins at the next.
+      if (commit_safe) out_pins = TB_SAFE_OUT;
+      else if (commit_we) out_pins[commit_idx] = commit_val;
+      commit_safe = fault || mm != '0 || clear_load;
+      commit_we = out_we;
+      commit_idx = out_idx;
+      commit_val = out_val;
       fault = next_fault;
       prog_err = drop;
       if (accept) begin
         mem[s.prog_req.bank][s.prog_req.addr]   = s.prog_req.data;
         known[s.prog_req.bank][s.prog_req.addr] = 1'b1;
       end
-      in_sample  = s.in_vec;
+      in_sample_prev = in_sample;
+      in_sample = s.in_vec;
       prev_state = this_state;
     endfunction
   endclass
@@ -1132,14 +1497,15 @@ package ec_top_pkg;
   // Scoreboard: every observed cycle against the model, both target meters,
   // the counters and the final verdict
   // ---------------------------------------------------------------------------
-  class ec_scoreboard;
+  // Check and error counts, error lines and the verdict come from the shared
+  // bench report; the scoreboard adds the cycle to each line and prints the
+  // target figures before a run stops at the error limit.
+  class ec_scoreboard extends ec_tb_pkg::ec_tb_report;
     ec_model model;
     ec_cover cov;
     ec_cycle_meter cycle_meter;
     ec_ack_meter ack_meter;
     longint cyc;
-    int unsigned errors;
-    longint unsigned checks;
     bit verbose;
     // fault_o must stay low except inside a deliberate upset window.
     bit fault_allowed;
@@ -1158,6 +1524,7 @@ package ec_top_pkg;
     bit aborting;
 
     function new(ec_model model_in, ec_cover cov_in);
+      super.new(MAX_ERRORS, 1'b1);
       model = model_in;
       cov = cov_in;
       cycle_meter = new();
@@ -1165,15 +1532,16 @@ package ec_top_pkg;
       prev_out = TB_SAFE_OUT;
     endfunction
 
-    function void error(string msg);
-      errors++;
-      $display("ERROR cycle %0d: %s", cyc, msg);
-      if (errors >= MAX_ERRORS && !aborting) begin
-        aborting = 1'b1;
-        report_targets();
-        $display("TEST FAILED %s: %0d errors, stopping at cycle %0d", run_name, errors, cyc);
-        $fatal(1, "echo_check top bench failed");
-      end
+    virtual function void error(string message);
+      super.error($sformatf("cycle %0d: %s", cyc, message));
+    endfunction
+
+    // At the error limit: the targets measured so far, then the stop.
+    virtual function void before_stop();
+      aborting = 1'b1;
+      stop_at_limit = 1'b0;
+      report_targets();
+      $display("%s: stopping at cycle %0d", run_name, cyc);
     endfunction
 
     function void expect_true(bit cond, string msg);
@@ -1276,11 +1644,11 @@ package ec_top_pkg;
       end
       prev_out = o.out_vec;
       checks++;
-      if (o.fault !== model.fault)
-        error($sformatf("fault_o: expected %b got %b", model.fault, o.fault));
+      if (o.fault !== model.fault_pin())
+        error($sformatf("fault_o: expected %b got %b", model.fault_pin(), o.fault));
       if (o.fault === 1'b1) fault_cycles++;
       checks++;
-      if (!fault_allowed && (o.fault !== 1'b0 || model.fault))
+      if (!fault_allowed && (o.fault !== 1'b0 || model.fault_pin()))
         error("fault_o high outside a deliberate upset");
       checks++;
       if (o.cause !== model.cause)
@@ -1407,13 +1775,7 @@ package ec_top_pkg;
           "SUMMARY %s: out_o changes checked %0d prog_err_o pulses %0d resets in operation %0d fault cycles %0d",
           run, out_changes, prog_err_pulses, resets_in_operation, fault_cycles);
       cov.report();
-      if (errors == 0 && checks > 0) begin
-        $display("TEST PASSED %s: %0d checks", run, checks);
-        $finish;
-      end else begin
-        $display("TEST FAILED %s: %0d errors, %0d checks", run, errors, checks);
-        $fatal(1, "echo_check top bench failed");
-      end
+      finish($sformatf(" (%s)", run));
     endfunction
   endclass
 
@@ -1440,6 +1802,9 @@ package ec_top_pkg;
     bit req_release_reset;
     bit rst_low_prev;
     string run_name;
+    // Program writes stay on the pins in reset cycles (the reset_write test);
+    // by default the bench lowers every request while the block is in reset.
+    bit writes_in_reset;
 
     string cov_keys[] = '{
         "switch_with_clear",
@@ -1528,10 +1893,11 @@ package ec_top_pkg;
       low_now = vif.rst_ni == 1'b0 || req_assert_reset;
       in_reset = low_now || rst_low_prev;
       if (in_reset) begin
-        stim.cfg_req.valid  = 1'b0;
-        stim.prog_req.valid = 1'b0;
+        stim.cfg_req.valid = 1'b0;
+        if (!writes_in_reset) stim.prog_req.valid = 1'b0;
       end
       drv.drive(stim);
+      if (req_assert_reset && !rst_low_prev) cov_reset_state();
       if (req_assert_reset && model.started) begin
         sb.resets_in_operation++;
         cov.hit("reset_in_operation");
@@ -1560,6 +1926,16 @@ package ec_top_pkg;
         finish();
       end
     endtask
+
+    // The switch state of the cycle in which a reset from operation asserts.
+    function void cov_reset_state();
+      case (model.sw_state)
+        ST_DRAIN: cov.sample_reset(RESET_DRAIN);
+        ST_LOAD:  cov.sample_reset(RESET_LOAD);
+        ST_ACK:   cov.sample_reset(RESET_ACK);
+        default:  cov.sample_reset(model.started ? RESET_IDLE_RUNNING : RESET_IDLE_HALTED);
+      endcase
+    endfunction
 
     task run_cycles(int n);
       repeat (n) tick();

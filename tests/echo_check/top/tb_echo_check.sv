@@ -10,6 +10,8 @@ module tb_echo_check;
   localparam int F_ADD = int'(ec_pkg::ALU_ADD);
   localparam int F_AND = int'(ec_pkg::ALU_AND);
   localparam int F_LDI = int'(ec_pkg::ALU_LDI);
+  localparam int unsigned DIRECTED_WATCHDOG_CYCLES = 200000;
+  localparam int unsigned RANDOM_WATCHDOG_MARGIN = 10000;
 
   // Filler word: R15 = 1, never zero, so it falls through.
   localparam instr_t FILLER = {6'd0, 4'(F_LDI), 5'd15, 5'd0, 12'd1};
@@ -35,22 +37,15 @@ module tb_echo_check;
   // output through the hierarchy.
   assign tif.retire = dut.u_pipe.retire_o;
 
-  initial begin
-    tif.clk = 1'b0;
-    forever #5 tif.clk = ~tif.clk;
-  end
+  // Clock and cycle watchdog, independent of the bench loop (a hung wait
+  // also fails); each test sets its limit before the first edge.
+  int unsigned watchdog_max = DIRECTED_WATCHDOG_CYCLES;
 
-  // Cycle watchdog independent of the bench loop (a hung wait also fails).
-  longint unsigned watchdog_cycles;
-  longint unsigned watchdog_max;
-  initial watchdog_cycles = 0;
-  always @(posedge tif.clk) begin
-    watchdog_cycles <= watchdog_cycles + 1;
-    if (watchdog_cycles > watchdog_max) begin
-      $display("TEST FAILED watchdog: %0d clock cycles", watchdog_cycles);
-      $fatal(1, "watchdog");
-    end
-  end
+  ec_tb_clock u_clock (
+      .run_i           (1'b1),
+      .watchdog_limit_i(watchdog_max),
+      .clk_o           (tif.clk)
+  );
 
   // Power-up window only: from random initial state the synchronized reset
   // may already start low, so the first falling edge of the raw reset gives
@@ -588,6 +583,9 @@ module tb_echo_check;
   always @(deliberate_upset_window) begin
     dut.u_check_sva.upset_expected = deliberate_upset_window;
     dut.u_pipe.u_pipe_sva.upset_expected = deliberate_upset_window;
+    dut.u_top_ctrl_sva.upset_expected = deliberate_upset_window;
+    dut.u_switch_a.u_switch_sva.upset_expected = deliberate_upset_window;
+    dut.u_switch_b.u_switch_sva.upset_expected = deliberate_upset_window;
   end
 
   // One bit of one register-file entry of one machine flips just after an
@@ -717,6 +715,7 @@ module tb_echo_check;
     expect_pin(0, 16'h0101, "OUT0 after recovery");
     expect_pin(1, 16'h0003, "OUT1 after recovery");
     env.cov.hit("fault_and_recovery");
+    if (cause == 4'b0010) env.cov.sample_fault(ec_top_pkg::CAUSE_WD);
   endtask
 
   task automatic test_fault();
@@ -799,6 +798,532 @@ module tb_echo_check;
   endtask
 
   // --------------------------------------------------------------------------
+  // Program writes while the block is in reset: rst_ni low, and the two
+  // release cycles before the synchronized reset rises. Each is dropped
+  // without a prog_err_o pulse; a write in the first cycle out of reset
+  // lands (the engine is halted, both banks writable).
+  // --------------------------------------------------------------------------
+  task automatic test_reset_write();
+    instr_t p0[ec_top_pkg::PROG_WORDS];
+    instr_t p1[ec_top_pkg::PROG_WORDS];
+    instr_t garbage;
+    instr_t late_word;
+    longint t0;
+    int unsigned err_before;
+    fill(p0);
+    fill(p1);
+    garbage = op(40, F_LDI, out_a(7), 0, 12'hBAD);
+    p0[0] = op(0, F_LDI, 1, 0, 12'h031);
+    p0[1] = op(0, F_ADD, out_a(0), 1, 1);
+    p0[2] = op(0, F_ADD, out_a(1), 1, 2);
+    p0[3] = op(3, F_LDI, 0, 0, 0);  // zero: loops at 3
+    p1[0] = op(0, F_LDI, 2, 0, 12'h041);
+    p1[1] = op(0, F_ADD, out_a(2), 2, 1);
+    p1[2] = op(0, F_ADD, out_a(3), 2, 2);  // replaced in the first cycle out of reset
+    p1[3] = op(3, F_LDI, 0, 0, 0);
+    late_word = op(0, F_ADD, out_a(3), 2, 12'h00F);
+    env.load_bank(1'b0, p0);
+    env.load_bank(1'b1, p1);
+    env.switch_to(1'b0, 0, 1'b1);
+    env.run_cycles(30);
+    expect_pin(0, 16'h0032, "reset_write OUT0 before the reset");
+    err_before = env.sb.prog_err_pulses;
+    env.writes_in_reset = 1'b1;
+    // rst_ni falls in this cycle, before its closing edge: a write to the
+    // running bank, which outside reset would pulse prog_err_o.
+    env.stim.prog_req = '{valid: 1'b1, bank: 1'b0, addr: 6'd1, data: garbage};
+    env.req_assert_reset = 1'b1;
+    env.tick();
+    // rst_ni low: writes to both banks.
+    for (int i = 0; i < 3; i++) begin
+      env.stim.prog_req = '{valid: 1'b1, bank: 1'(i % 2), addr: 6'(i), data: garbage};
+      env.tick();
+    end
+    // rst_ni rises in this cycle; this edge and the next still see the
+    // synchronized reset low.
+    env.stim.prog_req = '{valid: 1'b1, bank: 1'b0, addr: 6'd2, data: garbage};
+    env.req_release_reset = 1'b1;
+    env.tick();
+    env.stim.prog_req = '{valid: 1'b1, bank: 1'b1, addr: 6'd1, data: garbage};
+    env.tick();
+    // First cycle out of reset.
+    env.stim.prog_req = '{valid: 1'b1, bank: 1'b1, addr: 6'd2, data: late_word};
+    env.tick();
+    env.writes_in_reset = 1'b0;
+    env.run_cycles(3);
+    env.sb.expect_true(
+        env.sb.prog_err_pulses == err_before, $sformatf(
+        "prog_err_o pulsed %0d times for writes in reset", env.sb.prog_err_pulses - err_before));
+    // Hand values of the words aimed at in reset, and of the late write.
+    for (int a = 0; a < 3; a++) begin
+      env.sb.expect_true(dut.u_store.gen_bank[0].u_bank.mem_q[a] === p0[a], $sformatf(
+                         "bank 0 word %0d changed by a write in reset", a));
+      env.sb.expect_true(dut.u_store.gen_bank[1].u_bank.mem_q[a] === ((a == 2) ? late_word : p1[a]),
+                         $sformatf("bank 1 word %0d: write in reset landed or late write lost", a));
+    end
+    t0 = env.cyc;
+    env.switch_to(1'b0, 0, 1'b1);
+    env.run_cycles(30);
+    env.sb.expect_retired(1, out_a(0), 16'h0032, t0, "bank 0 pc 1 after writes in reset");
+    env.sb.expect_retired(2, out_a(1), 16'h0033, t0, "bank 0 pc 2 after writes in reset");
+    expect_pin(7, safe(7), "a word written in reset ran");
+    t0 = env.cyc;
+    env.switch_to(1'b1, 0, 1'b1);
+    env.run_cycles(30);
+    env.sb.expect_retired(1, out_a(2), 16'h0042, t0, "bank 1 pc 1 after writes in reset");
+    env.sb.expect_retired(2, out_a(3), 16'h0050, t0, "write in the first cycle out of reset");
+    expect_pin(3, 16'h0050, "OUT3 from the word written after reset");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Reset in every switch state: idle before the first switch, idle while
+  // running, each drain cycle, load, acknowledge
+  // --------------------------------------------------------------------------
+  task automatic check_after_reset(string what);
+    longint t0;
+    longint c0;
+    t0 = env.cyc;
+    env.stim.cfg_req.valid = 1'b0;
+    env.run_cycles(20);
+    env.sb.expect_true(env.sb.retirements_since(t0) == 0, $sformatf(
+                       "%s: retirement after reset", what));
+    env.sb.expect_true(tif.out_vec === ec_top_pkg::TB_SAFE_OUT, $sformatf(
+                       "%s: out_o not SAFE_OUT after reset", what));
+    env.sb.expect_true(tif.cfg_ack === 1'b0 && tif.fault === 1'b0, $sformatf(
+                       "%s: cfg_ack_o or fault_o high after reset", what));
+    // A switch without clear: R1 was reset to 0, so OUT1 = R1 + 5 = 5.
+    raise_request(1'b1, 0, 1'b0, c0);
+    while (env.model.sw_state != ec_top_pkg::ST_ACK) env.tick();
+    env.stim.cfg_req.valid = 1'b0;
+    env.run_cycles(20);
+    expect_first_retire(c0, 0, $sformatf("%s: first switch after reset", what));
+    env.sb.expect_retired(0, out_a(1), 16'h0005, c0, $sformatf("%s: register file reset", what));
+    env.sb.expect_retired(2, out_a(0), 16'h0022, c0, $sformatf("%s: program after reset", what));
+  endtask
+
+  task automatic test_reset_states();
+    instr_t p0 [ec_top_pkg::PROG_WORDS];
+    longint c0;
+    fill(p0);
+    p0[0] = op(0, F_ADD, out_a(1), 1, 5);
+    p0[1] = op(0, F_LDI, 1, 0, 12'h021);
+    p0[2] = op(0, F_ADD, out_a(0), 1, 1);
+    p0[3] = op(3, F_LDI, 0, 0, 0);  // zero: loops at 3
+    env.load_bank(1'b0, p0);
+    env.load_bank(1'b1, p0);
+    // Halted: no switch since the last reset.
+    env.sb.expect_true(!env.model.started, "reset_states: engine started before the first switch");
+    env.reset_pulse(2);
+    check_after_reset("reset while halted");
+    // Running, no switch pending.
+    env.run_cycles(7);
+    env.sb.expect_true(env.model.sw_state == ec_top_pkg::ST_IDLE, "reset_states: not idle");
+    env.reset_pulse(1);
+    check_after_reset("reset while running");
+    // Switch cycles 1 to 4 (drain), 5 (load), 6 and 7 (acknowledge, valid
+    // held high).
+    for (int k = 1; k <= 7; k++) begin
+      env.switch_to(1'b0, 0, 1'b1);
+      env.run_cycles(12);
+      raise_request(1'b0, 2, 1'b1, c0);
+      repeat (k - 1) env.tick();
+      env.sb.expect_true(
+          env.model.sw_state == (k <= 4 ? ec_top_pkg::ST_DRAIN :
+                                                k == 5 ? ec_top_pkg::ST_LOAD : ec_top_pkg::ST_ACK),
+          $sformatf("reset_states: wrong state in switch cycle %0d", k));
+      env.reset_pulse(2);
+      check_after_reset($sformatf("reset in switch cycle %0d", k));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // A fault of each cause, from a deliberate upset in one flop: the RT
+  // slot's write address or data, the checker's PC, a switch copy's state.
+  // The model does not follow these upsets, so its checks stand down from
+  // the upset to the reset that ends each case; the checks are hand values.
+  // Then either machine's bank select in each drain cycle of a clearing
+  // switch, which the model does follow (recover_with_one_clear below).
+  // --------------------------------------------------------------------------
+  localparam int FIRST_FILLER_PC = 8;
+
+  task automatic upset_for_cause(int cause);
+    ec_pkg::pipe_slot_t slot;
+    ec_pkg::pc_t pc_value;
+    ec_pkg::switch_status_t status;
+    ec_pkg::fault_cause_t expected;
+    bit took;
+    expected = ec_pkg::fault_cause_t'(4'(1) << cause);
+    deliberate_upset_window = 1'b1;
+    env.check_enable = 1'b0;
+    @(posedge tif.clk);
+    #1;
+    $assertoff(0, dut);
+    case (cause)
+      ec_top_pkg::CAUSE_WA, ec_top_pkg::CAUSE_WD: begin
+        slot = dut.u_pipe.rt_q;
+        env.sb.expect_true(slot.valid === 1'b1 && dut.u_pipe.br_taken_q === 1'b0,
+                           "fault_causes: RT slot not retiring at the upset");
+        if (cause == ec_top_pkg::CAUSE_WA) slot.wa[0] = !slot.wa[0];
+        else slot.wd[3] = !slot.wd[3];
+        force dut.u_pipe.rt_q = slot;
+        #1;
+        release dut.u_pipe.rt_q;
+        took = dut.u_pipe.rt_q === slot;
+      end
+      ec_top_pkg::CAUSE_PC: begin
+        // The checker's PC moves between two filler words: same write
+        // address and data, so only the PC compare can see it.
+        pc_value = dut.u_shadow.pc_q ^ ec_pkg::pc_t'(4);
+        env.sb.expect_true(dut.u_shadow.pc_q >= ec_pkg::pc_t'(FIRST_FILLER_PC),
+                           "fault_causes: checker PC not in the filler words");
+        force dut.u_shadow.pc_q = pc_value;
+        #1;
+        release dut.u_shadow.pc_q;
+        took = dut.u_shadow.pc_q === pc_value;
+      end
+      default: begin
+        status = dut.u_switch_a.status_q;
+        env.sb.expect_true(status.state == ec_pkg::SW_IDLE, "fault_causes: switch copy A not idle");
+        status.entry_pc[0] = !status.entry_pc[0];
+        force dut.u_switch_a.status_q = status;
+        #1;
+        release dut.u_switch_a.status_q;
+        took = dut.u_switch_a.status_q === status;
+      end
+    endcase
+    env.sb.expect_true(took, $sformatf("fault_causes: upset for cause %0d did not take", cause));
+    // The mismatching cycle: the fault latches at its closing edge; a
+    // switch-copy difference also raises fault_o at once (live compare).
+    env.tick();
+    env.sb.expect_true(env.last_obs.fault === 1'(cause == ec_top_pkg::CAUSE_SWITCH), $sformatf(
+                       "fault_causes: fault_o %b in the upset's cycle", env.last_obs.fault));
+    @(posedge tif.clk);
+    #1;
+    $asserton(0, dut);
+    env.tick();
+    env.sb.expect_true(env.last_obs.fault === 1'b1 && env.last_obs.cause === expected, $sformatf(
+                       "fault_causes: fault_o %b cause %b in the next cycle, hand value 1, %b",
+                       env.last_obs.fault,
+                       env.last_obs.cause,
+                       expected
+                       ));
+    // The output ports' commit stage: SAFE_OUT two cycles after the mismatch.
+    env.tick();
+    env.sb.expect_true(env.last_obs.out_vec === ec_top_pkg::TB_SAFE_OUT,
+                       "fault_causes: out_o not SAFE_OUT two cycles after the mismatch");
+    env.run_cycles(12);
+    env.sb.expect_true(
+        env.last_obs.fault === 1'b1 && env.last_obs.cause === expected &&
+                       env.last_obs.out_vec === ec_top_pkg::TB_SAFE_OUT &&
+                       env.last_obs.retire.valid === 1'b0,
+        $sformatf("fault_causes: cause %b not held with outputs safe and fetch stopped", expected));
+    if (env.last_obs.cause === expected) env.cov.sample_fault(cause);
+    end_upset_with_reset();
+  endtask
+
+  // Reset ends a deliberate upset; the model checks again from the reset
+  // cycle on.
+  task automatic end_upset_with_reset();
+    env.req_assert_reset = 1'b1;
+    env.tick();
+    env.check_enable = 1'b1;
+    env.tick();
+    env.req_release_reset = 1'b1;
+    env.tick();
+    env.tick();
+    env.stim.cfg_req.valid  = 1'b0;
+    deliberate_upset_window = 1'b0;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Upsets that leave a difference in place until the next load: one
+  // machine's bank select, or one switch copy's started flag (written only
+  // at a load). Each is flagged at once, and neither is counted in the load
+  // cycle of both copies, so ONE clearing switch ends the fault: fault_o and
+  // fault_cause_o are 0 from its acknowledge on and the new program runs.
+  // The model follows these upsets (it holds both bank selects and both
+  // copies' started flags), so its cycle-by-cycle checks stay on; the hand
+  // values are checked as well.
+  // --------------------------------------------------------------------------
+  function automatic string recovery_name(int kind);
+    case (kind)
+      ec_top_pkg::RECOVER_PIPE_BANK: return "pipeline bank select";
+      ec_top_pkg::RECOVER_CHECKER_BANK: return "checker bank select";
+      ec_top_pkg::RECOVER_STARTED_A: return "switch copy A started flag";
+      default: return "switch copy B started flag";
+    endcase
+  endfunction
+
+  // The flip itself, just after an edge, and the same flip in the model.
+  task automatic flip_for_recovery(int kind, output bit took);
+    logic bank_value;
+    ec_pkg::switch_status_t status;
+    case (kind)
+      ec_top_pkg::RECOVER_PIPE_BANK: begin
+        bank_value = !dut.u_pipe.bank_q;
+        force dut.u_pipe.bank_q = bank_value;
+        #1;
+        release dut.u_pipe.bank_q;
+        took = dut.u_pipe.bank_q === bank_value;
+        env.model.upset_bank(1'b0);
+      end
+      ec_top_pkg::RECOVER_CHECKER_BANK: begin
+        bank_value = !dut.u_shadow.bank_q;
+        force dut.u_shadow.bank_q = bank_value;
+        #1;
+        release dut.u_shadow.bank_q;
+        took = dut.u_shadow.bank_q === bank_value;
+        env.model.upset_bank(1'b1);
+      end
+      ec_top_pkg::RECOVER_STARTED_A: begin
+        status = dut.u_switch_a.status_q;
+        status.started = !status.started;
+        force dut.u_switch_a.status_q = status;
+        #1;
+        release dut.u_switch_a.status_q;
+        took = dut.u_switch_a.status_q === status;
+        env.model.upset_started(0);
+      end
+      default: begin
+        status = dut.u_switch_b.status_q;
+        status.started = !status.started;
+        force dut.u_switch_b.status_q = status;
+        #1;
+        release dut.u_switch_b.status_q;
+        took = dut.u_switch_b.status_q === status;
+        env.model.upset_started(1);
+      end
+    endcase
+  endtask
+
+  // when: WHEN_RUNNING (the caller has the program running; the clearing
+  // switch follows the fault), WHEN_DRAIN (the flip lands in drain cycle
+  // drain_cycle of the clearing switch) or WHEN_LOAD (the flip lands in the
+  // load cycle of a clearing switch to bank 0 with no fault latched: it is
+  // a mismatch there, so that switch acknowledges with the fault set and
+  // the next clearing switch ends it; a write to the idle bank 1 in that
+  // cycle is dropped with prog_err_o for a bank flip, which the fault
+  // reports). The clearing switch that ends the fault goes to bank 1 entry
+  // 0, whose program writes out_value to OUT out_k at pc 1.
+  task automatic recover_with_one_clear(int kind, int when, int drain_cycle, int out_k,
+                                        data_t out_value);
+    longint c0;
+    longint t_upset;
+    bit took;
+    bit copy_kind;
+    bit cause_ok;
+    bit checker_retires;
+    ec_pkg::fault_cause_t first_cause;
+    string what;
+    ec_pkg::fault_cause_t expected;
+    copy_kind = kind == ec_top_pkg::RECOVER_STARTED_A || kind == ec_top_pkg::RECOVER_STARTED_B;
+    expected = '{
+        switch_mismatch: copy_kind,
+        pc_mismatch: !copy_kind,
+        wd_mismatch: 1'b0,
+        wa_mismatch: 1'b0
+    };
+    deliberate_upset_window = 1'b1;
+    env.sb.fault_allowed = 1'b1;
+    c0 = -1;
+    if (when == ec_top_pkg::WHEN_DRAIN) begin
+      raise_request(1'b1, 0, 1'b1, c0);
+      repeat (drain_cycle - 1) env.tick();
+    end else if (when == ec_top_pkg::WHEN_LOAD) begin
+      raise_request(1'b0, 0, 1'b1, c0);
+      repeat (ec_top_pkg::DRAIN_CYCLES) env.tick();
+    end
+    @(posedge tif.clk);
+    #1;
+    t_upset = env.cyc;
+    case (when)
+      ec_top_pkg::WHEN_DRAIN:
+      what = $sformatf("%s upset in drain cycle %0d", recovery_name(kind), drain_cycle);
+      ec_top_pkg::WHEN_LOAD:
+      what = $sformatf("%s upset in the load cycle, no fault latched", recovery_name(kind));
+      default: what = $sformatf("%s upset while running (cycle %0d)", recovery_name(kind), t_upset);
+    endcase
+    if (when == ec_top_pkg::WHEN_DRAIN)
+      env.sb.expect_true(env.model.sw_state == ec_top_pkg::ST_DRAIN, $sformatf(
+                         "%s: not in the drain", what));
+    else if (when == ec_top_pkg::WHEN_LOAD)
+      env.sb.expect_true(env.model.sw_state == ec_top_pkg::ST_LOAD && !env.model.fault, $sformatf(
+                         "%s: not in a load cycle without a fault", what));
+    else
+      env.sb.expect_true(env.model.sw_state == ec_top_pkg::ST_IDLE && env.model.fetch_running(),
+                         $sformatf("%s: program not running", what));
+    // The flipped flop holds, so the RTL's own hold and timeline assertions
+    // fail at the next edge: off for exactly that edge.
+    // A checker whose bank flips in a retiring cycle executes the other
+    // bank's word in that same cycle: write address and data may join the
+    // PC cause there.
+    checker_retires = kind == ec_top_pkg::RECOVER_CHECKER_BANK && env.model.rq.size() > 0 &&
+        env.model.rq[0].cycle == t_upset;
+    $assertoff(0, dut);
+    flip_for_recovery(kind, took);
+    env.sb.expect_true(took, $sformatf("%s: the upset did not take", what));
+    if (when == ec_top_pkg::WHEN_LOAD)
+      env.stim.prog_req = '{valid: 1'b1, bank: 1'b1, addr: 6'(FIRST_FILLER_PC), data: FILLER};
+    // The upset's cycle: a switch-copy difference raises fault_o at once
+    // (live compare); a bank difference latches at the closing edge.
+    env.tick();
+    env.sb.expect_true(
+        env.last_obs.fault === copy_kind, $sformatf(
+        "%s: fault_o %b in the upset's cycle, hand value %b", what, env.last_obs.fault, copy_kind));
+    @(posedge tif.clk);
+    #1;
+    $asserton(0, dut);
+    env.tick();
+    first_cause = env.last_obs.cause;
+    cause_ok = env.last_obs.fault === 1'b1 && (first_cause === expected ||
+        (checker_retires && (first_cause | 4'b0011) === (expected | 4'b0011)));
+    env.sb.expect_true(cause_ok, $sformatf(
+                       "%s: fault_o %b cause %b in the next cycle, hand value 1, %b%s",
+                       what,
+                       env.last_obs.fault,
+                       first_cause,
+                       expected,
+                       checker_retires ? " (wa, wd may join: the checker retires in that cycle)" : ""
+                       ));
+    if (when == ec_top_pkg::WHEN_LOAD) begin
+      // Cycle 6 of the switch whose load carried the mismatch.
+      env.sb.expect_true(env.last_obs.cfg_ack === 1'b1 && env.last_obs.prog_err === !copy_kind,
+                         $sformatf(
+                         "%s: cycle 6: cfg_ack_o %b prog_err_o %b, hand value 1, %b",
+                         what,
+                         env.last_obs.cfg_ack,
+                         env.last_obs.prog_err,
+                         !copy_kind
+                         ));
+      env.stim.cfg_req.valid = 1'b0;
+    end
+    if (when != ec_top_pkg::WHEN_DRAIN) begin
+      env.tick();
+      env.sb.expect_true(env.last_obs.out_vec === ec_top_pkg::TB_SAFE_OUT, $sformatf(
+                         "%s: out_o not SAFE_OUT two cycles after the upset", what));
+      env.run_cycles(10);
+      env.sb.expect_true(
+          env.last_obs.fault === 1'b1 && env.last_obs.cause === first_cause &&
+                         env.last_obs.retire.valid === 1'b0 &&
+                         env.last_obs.out_vec === ec_top_pkg::TB_SAFE_OUT,
+          $sformatf("%s: fault not held with fetch stopped and outputs safe", what));
+      raise_request(1'b1, 0, 1'b1, c0);
+    end
+    // Cycle 6 of the clearing switch: acknowledged, and the fault is gone.
+    while (env.cyc < c0 + longint'(ec_top_pkg::ACK_LATENCY)) env.tick();
+    env.tick();
+    env.sb.expect_true(
+        env.last_obs.cfg_ack === 1'b1 && env.last_obs.fault === 1'b0 &&
+                       env.last_obs.cause === 4'b0000,
+        $sformatf(
+        "%s: cycle 6 of one clearing switch: cfg_ack_o %b fault_o %b cause %b, hand value 1, 0, 0000",
+        what,
+        env.last_obs.cfg_ack,
+        env.last_obs.fault,
+        env.last_obs.cause
+        ));
+    env.sb.fault_allowed = 1'b0;
+    deliberate_upset_window = 1'b0;
+    env.stim.cfg_req.valid = 1'b0;
+    env.run_cycles(40);
+    expect_first_retire(c0, 0, $sformatf("%s: new program", what));
+    env.sb.expect_retired(1, out_a(out_k), out_value, c0, $sformatf("%s: new program", what));
+    expect_pin(out_k, out_value, $sformatf("%s: new program's output", what));
+    env.sb.expect_true(
+        tif.fault === 1'b0 && tif.fault_cause === 4'b0000 && dut.u_pipe.bank_q === 1'b1 &&
+                       dut.u_shadow.bank_q === 1'b1 && dut.u_switch_a.status_q.started === 1'b1 &&
+                       dut.u_switch_b.status_q.started === 1'b1,
+        $sformatf("%s: not running bank 1 in both machines and both copies after the load", what));
+    if (cause_ok) env.cov.sample_fault(copy_kind ? ec_top_pkg::CAUSE_SWITCH : ec_top_pkg::CAUSE_PC);
+    env.cov.sample_recovery(kind, when);
+  endtask
+
+  task automatic test_fault_causes();
+    instr_t p0[ec_top_pkg::PROG_WORDS];
+    fill(p0);
+    // Straight-line code: every result nonzero, so no branch is ever taken;
+    // from FIRST_FILLER_PC on every word is the filler.
+    p0[0] = op(0, F_LDI, 1, 0, 12'h011);
+    p0[1] = op(0, F_ADD, out_a(0), 1, 1);
+    p0[2] = op(0, F_ADD, 2, 1, 2);
+    env.load_bank(1'b0, p0);
+    env.load_bank(1'b1, p0);
+    for (int cause = ec_top_pkg::CAUSE_WA; cause <= ec_top_pkg::CAUSE_SWITCH; cause++) begin
+      env.switch_to(1'b0, 0, 1'b1);
+      env.run_cycles(20);
+      while (dut.u_shadow.pc_q < ec_pkg::pc_t'(FIRST_FILLER_PC)) env.tick();
+      expect_pin(0, 16'h0012, "fault_causes OUT0 before the upset");
+      upset_for_cause(cause);
+    end
+    // Either machine's bank select in each drain cycle of a clearing
+    // switch, with the same program in both banks: only the bank compare
+    // sees it; the clearing switch still clears the fault.
+    for (int drain_cycle = 1; drain_cycle <= ec_top_pkg::DRAIN_CYCLES; drain_cycle++) begin
+      for (
+          int kind = ec_top_pkg::RECOVER_PIPE_BANK; kind <= ec_top_pkg::RECOVER_CHECKER_BANK; kind++
+      ) begin
+        env.switch_to(1'b0, 0, 1'b1);
+        env.run_cycles(20);
+        recover_with_one_clear(kind, ec_top_pkg::WHEN_DRAIN, drain_cycle, 0, 16'h0012);
+      end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Recovery by one clearing switch: each of the four upsets at random
+  // cycles of a running program (different programs in the two banks, so a
+  // flipped bank also runs or checks the other bank's words), then the
+  // started flags in each drain cycle of the clearing switch, then each of
+  // the four in the load cycle of a switch with no fault latched
+  // --------------------------------------------------------------------------
+  localparam int RECOVERY_ROUNDS = 4;
+  localparam int RECOVERY_MAX_DELAY = 40;
+
+  task automatic test_upset_recovery();
+    instr_t p0[ec_top_pkg::PROG_WORDS];
+    instr_t p1[ec_top_pkg::PROG_WORDS];
+    fill(p0);
+    fill(p1);
+    p0[0] = op(0, F_LDI, 1, 0, 12'h021);
+    p0[1] = op(0, F_ADD, out_a(0), 1, 1);
+    p0[2] = op(0, F_ADD, 2, 2, 1);
+    p0[3] = op(0, F_ADD, out_a(1), 2, 0);
+    p0[4] = op(2, F_LDI, 3, 0, 0);  // zero: back to 2
+    p1[0] = op(0, F_LDI, 4, 0, 12'h044);
+    p1[1] = op(0, F_ADD, out_a(2), 4, 4);
+    p1[2] = op(0, F_ADD, 5, 5, 3);
+    p1[3] = op(0, F_ADD, out_a(3), 5, 0);
+    p1[4] = op(2, F_LDI, 6, 0, 0);  // zero: back to 2
+    env.load_bank(1'b0, p0);
+    env.load_bank(1'b1, p1);
+    for (int round = 0; round < RECOVERY_ROUNDS; round++) begin
+      for (
+          int kind = ec_top_pkg::RECOVER_PIPE_BANK; kind <= ec_top_pkg::RECOVER_STARTED_B; kind++
+      ) begin
+        env.switch_to(1'b0, 0, 1'b1);
+        env.run_cycles(env.rng.range(1, RECOVERY_MAX_DELAY));
+        recover_with_one_clear(kind, ec_top_pkg::WHEN_RUNNING, 0, 2, 16'h0048);
+      end
+    end
+    for (int drain_cycle = 1; drain_cycle <= ec_top_pkg::DRAIN_CYCLES; drain_cycle++) begin
+      for (
+          int kind = ec_top_pkg::RECOVER_STARTED_A; kind <= ec_top_pkg::RECOVER_STARTED_B; kind++
+      ) begin
+        env.switch_to(1'b0, 0, 1'b1);
+        env.run_cycles(env.rng.range(1, RECOVERY_MAX_DELAY));
+        recover_with_one_clear(kind, ec_top_pkg::WHEN_DRAIN, drain_cycle, 2, 16'h0048);
+      end
+    end
+    for (
+        int kind = ec_top_pkg::RECOVER_PIPE_BANK; kind <= ec_top_pkg::RECOVER_STARTED_B; kind++
+    ) begin
+      env.switch_to(1'b0, 0, 1'b1);
+      env.run_cycles(env.rng.range(1, RECOVERY_MAX_DELAY));
+      recover_with_one_clear(kind, ec_top_pkg::WHEN_LOAD, 0, 2, 16'h0048);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // Program store contents against the model: every word the model knows
   // (accepted writes only) must be in the bank's flops, so a dropped write
   // that changed a word is caught here as well as by execution.
@@ -836,6 +1361,10 @@ module tb_echo_check;
       "cfg_change": test_cfg_change();
       "fault": test_fault();
       "reset": test_reset();
+      "reset_write": test_reset_write();
+      "reset_states": test_reset_states();
+      "fault_causes": test_fault_causes();
+      "upset_recovery": test_upset_recovery();
       default: env.sb.error($sformatf("unknown test %s", name));
     endcase
     env.run_cycles(10);
@@ -862,11 +1391,15 @@ module tb_echo_check;
         "guard",
         "cfg_change",
         "fault",
-        "reset"
+        "reset",
+        "reset_write",
+        "reset_states",
+        "fault_causes",
+        "upset_recovery"
     };
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    watchdog_max = 200000;
+    watchdog_max = DIRECTED_WATCHDOG_CYCLES;
     run_name = $sformatf("%s seed %0d", test_name, seed);
     $display("echo_check top bench: test %s seed %0d", test_name, seed);
     tif.rst_ni = 1'b1;
@@ -880,7 +1413,7 @@ module tb_echo_check;
     if (test_name == "random") begin
       knobs = new();
       knobs.read_plusargs();
-      watchdog_max = longint'(knobs.cycles) + 10000;
+      watchdog_max = int'(knobs.cycles) + RANDOM_WATCHDOG_MARGIN;
       rnd = new(env, seed, knobs);
       rnd.run();
       check_store("random");

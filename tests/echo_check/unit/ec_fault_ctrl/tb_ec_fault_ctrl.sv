@@ -20,9 +20,6 @@ module tb_ec_fault_ctrl;
   logic fault;
   ec_pkg::fault_cause_t fault_cause;
 
-  int unsigned checks;
-  int unsigned errors;
-  int unsigned cycles;
   int unsigned latches;
   int unsigned clears_won_by_mismatch;
   // Cover counts of the clear-with-mismatch corners, split by whether the
@@ -58,20 +55,17 @@ module tb_ec_fault_ctrl;
       .fault_cause_o(fault_cause)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  ec_tb_clock u_clock (
+      .run_i           (1'b1),
+      .watchdog_limit_i(WATCHDOG_CYCLES),
+      .clk_o           (clk)
+  );
 
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > WATCHDOG_CYCLES) begin
-      $display("TEST FAILED: watchdog after %0d cycles", cycles);
-      $fatal(1, "watchdog");
-    end
-  end
+  ec_tb_pkg::ec_tb_report results = new(MAX_REPORTS);
 
+  // Error lines name the bench cycle (rising edges so far) and the time.
   function automatic void report(string message);
-    errors++;
-    if (errors <= MAX_REPORTS) $display("ERROR cycle %0d t=%0t: %s", cycles, $time, message);
+    results.error($sformatf("cycle %0d t=%0t: %s", u_clock.cycle_count, $time, message));
   endfunction
 
   function automatic void model_reset();
@@ -151,7 +145,7 @@ module tb_ec_fault_ctrl;
     if (!model_known) return;
     expected_fault = model_fault_a || model_fault_b;
     context_text   = (model_corner == "") ? where : {where, " after ", model_corner};
-    checks += 2;
+    results.checks += 2;
     if (model_corner_pending) begin
       cov_corner_checked++;
       model_corner_pending = 1'b0;
@@ -222,7 +216,7 @@ module tb_ec_fault_ctrl;
   endfunction
 
   task automatic expect_fault(bit expected, string what);
-    checks++;
+    results.checks++;
     if (fault !== expected) report($sformatf("%s: fault_o %b, expected %b", what, fault, expected));
   endtask
 
@@ -231,7 +225,7 @@ module tb_ec_fault_ctrl;
   task automatic expect_state(bit expected_fault, ec_pkg::fault_cause_t expected_cause,
                               string what);
     expect_fault(expected_fault, what);
-    checks++;
+    results.checks++;
     if (fault_cause !== expected_cause) begin
       report($sformatf("%s: fault_cause_o %b, expected %b", what, fault_cause, expected_cause));
     end
@@ -240,9 +234,6 @@ module tb_ec_fault_ctrl;
   initial begin
     int seed;
     process stimulus;
-    checks = 0;
-    errors = 0;
-    cycles = 0;
     latches = 0;
     clears_won_by_mismatch = 0;
     cov_both_clear_latched = 0;
@@ -400,13 +391,7 @@ module tb_ec_fault_ctrl;
         cov_reload_after_split_clear == 0) begin
       report("traffic missed a corner");
     end
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED: %0d checks, seed %0d", checks, seed);
-    end else begin
-      $display("TEST FAILED: %0d errors in %0d checks, seed %0d", errors, checks, seed);
-      $fatal(1, "ec_fault_ctrl mismatches");
-    end
-    $finish;
+    results.finish($sformatf(", seed %0d", seed));
   end
 
 endmodule

@@ -1,7 +1,8 @@
 // Unit bench of ec_out_ports (default CFG and one with a distinct SAFE_OUT
-// per port): checked writes, safe over write, asynchronous reset at random
-// points of the cycle, and single-bit upsets of one vote copy between edges,
-// every pin and every copy checked against a model every cycle.
+// per port): checked writes and safe through the commit stage, asynchronous
+// reset at random points of the cycle, single-bit upsets of one vote copy
+// and of one commit register between edges, every pin and every copy
+// checked against a model every cycle.
 module tb_ec_out_ports;
 
   localparam int NUM_DUTS = 2;
@@ -21,6 +22,12 @@ module tb_ec_out_ports;
   localparam int PRE_EDGE_OFFSET = PERIOD - 1;
 
   typedef ec_pkg::out_vec_t [NUM_COPIES-1:0] copies_t;
+  // One commit register per copy: safe, we, idx, data, most significant
+  // first, as the interface describes the request.
+  localparam int COMMIT_W = 2 + ec_pkg::OUT_IDX_W + DATA_W;
+  localparam int COMMIT_SAFE_BIT = COMMIT_W - 1;
+  localparam int COMMIT_WE_BIT = COMMIT_W - 2;
+  typedef logic [NUM_COPIES*COMMIT_W-1:0] commits_t;
 
   typedef struct {
     bit                           write_enable;
@@ -35,6 +42,12 @@ module tb_ec_out_ports;
     int port;
     int bit_index;
   } upset_t;
+
+  typedef struct {
+    int dut;
+    int copy;
+    int bit_index;  // within the copy's commit register
+  } commit_upset_t;
 
   // SAFE_OUT of the custom configuration, port 0 first: distinct per port,
   // with all-zero, all-one, single-bit and mixed patterns among them.
@@ -68,6 +81,7 @@ module tb_ec_out_ports;
   ec_pkg::out_vec_t out_custom;
   // Source of the force that plants an upset; released in the same step.
   copies_t upset_value;
+  commits_t commit_upset_value;
 
   ec_out_ports u_dut_default (
       .clk_i (clk),
@@ -120,6 +134,11 @@ module tb_ec_out_ports;
   int unsigned cov_reset_lost_write;
   int unsigned cov_reset_edges[4];
   int unsigned cov_out_changes;
+  // Commit-register upsets: planted, and those whose copy took a different
+  // value at the next edge (safe, we, idx and data fields).
+  int unsigned cov_commit_upsets;
+  int unsigned cov_commit_reached;
+  int unsigned cov_commit_field[4];
 
   ec_tb_clock #(
       .HALF_PERIOD(HALF_PERIOD)
@@ -142,6 +161,10 @@ module tb_ec_out_ports;
 
   function automatic copies_t dut_copies(int dut);
     return (dut == 0) ? u_dut_default.copy_q : u_dut_custom.copy_q;
+  endfunction
+
+  function automatic commits_t dut_commits(int dut);
+    return (dut == 0) ? u_dut_default.commit_q : u_dut_custom.commit_q;
   endfunction
 
   function automatic string dut_name(int dut);
@@ -471,6 +494,104 @@ module tb_ec_out_ports;
     run_cycle(op, 1'b0, no_upset, 1'b0);
   endtask
 
+  function automatic int commit_field(int bit_index);
+    if (bit_index == COMMIT_SAFE_BIT) return 0;
+    if (bit_index == COMMIT_WE_BIT) return 1;
+    if (bit_index >= DATA_W) return 2;
+    return 3;
+  endfunction
+
+  // One bit of one copy's commit register flips between two edges. At the
+  // next edge that copy takes the corrupted request and may differ from the
+  // other two, which hold the expected value, so the vote keeps the pins
+  // right; at the edge after, the copy reloads from a clean request and
+  // agrees again.
+  task automatic run_commit_upset(cycle_op_t op, commit_upset_t upset, cycle_op_t next_op);
+    commits_t commits;
+    copies_t copies;
+    bit differed;
+    string where;
+    where = $sformatf("commit upset %s copy %0d bit %0d", dut_name(upset.dut), upset.copy,
+                      upset.bit_index);
+    check_all("after the edge", 1'b1);
+    wait_to(DRIVE_OFFSET);
+    apply(op);
+    wait_to($urandom_range(EVENT_LAST_OFFSET, EVENT_FIRST_OFFSET));
+    commits = dut_commits(upset.dut);
+    commits[upset.copy*COMMIT_W+upset.bit_index] = ~commits[upset.copy*COMMIT_W+upset.bit_index];
+    commit_upset_value = commits;
+    upset_in_flight = 1'b1;
+    if (upset.dut == 0) begin
+      force u_dut_default.commit_q = commit_upset_value;
+      release u_dut_default.commit_q;
+    end else begin
+      force u_dut_custom.commit_q = commit_upset_value;
+      release u_dut_custom.commit_q;
+    end
+    #1;
+    results.checks++;
+    if (dut_commits(upset.dut) !== commits) report($sformatf("%s: the upset did not take", where));
+    cov_commit_upsets++;
+    check_all({where, ", right after"}, 1'b1);
+    wait_to(PRE_EDGE_OFFSET);
+    check_all({where, ", before the edge"}, 1'b1);
+    next_cycle();
+    upset_in_flight = 1'b0;
+    check_all({where, ", one edge later"}, 1'b0);
+    copies   = dut_copies(upset.dut);
+    differed = 1'b0;
+    for (int copy = 0; copy < NUM_COPIES; copy++) begin
+      if (copy == upset.copy) begin
+        differed = copies[copy] !== model[upset.dut].expected();
+      end else begin
+        results.checks++;
+        if (copies[copy] !== model[upset.dut].expected())
+          report($sformatf(
+                 "%s, one edge later: copy %0d %h, expected %h",
+                 where,
+                 copy,
+                 copies[copy],
+                 model[upset.dut].expected()
+                 ));
+      end
+    end
+    if (differed) begin
+      cov_commit_reached++;
+      cov_commit_field[commit_field(upset.bit_index)]++;
+    end
+    wait_to(DRIVE_OFFSET);
+    apply(next_op);
+    wait_to(PRE_EDGE_OFFSET);
+    check_all({where, ", before the second edge"}, 1'b0);
+    next_cycle();
+    check_all({where, ", two edges later"}, 1'b1);
+  endtask
+
+  function automatic commit_upset_t random_commit_upset();
+    commit_upset_t upset;
+    upset.dut = $urandom_range(NUM_DUTS - 1, 0);
+    upset.copy = $urandom_range(NUM_COPIES - 1, 0);
+    upset.bit_index = $urandom_range(COMMIT_W - 1, 0);
+    return upset;
+  endfunction
+
+  // Every bit of every commit register of both instances, over a request
+  // that is a write and over one that is not.
+  task automatic commit_upset_sweep(bit over_write);
+    for (int dut = 0; dut < NUM_DUTS; dut++) begin
+      for (int copy = 0; copy < NUM_COPIES; copy++) begin
+        for (int bit_index = 0; bit_index < COMMIT_W; bit_index++) begin
+          commit_upset_t upset;
+          upset = '{dut: dut, copy: copy, bit_index: bit_index};
+          if (over_write)
+            op_cycle(write_op($urandom_range(NOUT - 1, 0), ec_pkg::data_t'($urandom)));
+          else op_cycle(idle_op());
+          run_commit_upset(idle_op(), upset, idle_op());
+        end
+      end
+    end
+  endtask
+
   // Every bit of every copy of both instances, each upset in a hold cycle
   // followed by a clean cycle.
   task automatic upset_sweep();
@@ -490,8 +611,8 @@ module tb_ec_out_ports;
 
   task automatic directed_tests();
     cycle_op_t op;
-    // Each port written once: the write lands on its port at the closing
-    // edge and no other port moves.
+    // Each port written once: the write lands on its port one edge after
+    // the edge closing its cycle (the commit stage) and no other port moves.
     for (int port = 0; port < NOUT; port++) begin
       op_cycle(write_op(port, ec_pkg::data_t'(16'h1111 * (port + 1)) ^ 16'h0F0F));
     end
@@ -537,6 +658,8 @@ module tb_ec_out_ports;
     int unsigned reset_per_mille;
     int back_to_back_upsets;
     bit previous_upset;
+    bit previous_commit_upset;
+    upset_t last_upset;
     process stimulus;
     armed = 1'b0;
     upset_in_flight = 1'b0;
@@ -552,7 +675,8 @@ module tb_ec_out_ports;
     if (!$value$plusargs("back_to_back_upsets=%d", back_to_back_upsets)) back_to_back_upsets = 0;
     // Directed part, two sweeps of two cycles per bit, the random cycles
     // and up to four cycles a reset, with margin (+watchdog=N overrides it).
-    watchdog_limit = 2 * random_cycles + 8 * NUM_DUTS * NUM_COPIES * NOUT * DATA_W + 1000;
+    watchdog_limit = 3 * random_cycles + 8 * NUM_DUTS * NUM_COPIES * NOUT * DATA_W +
+        8 * NUM_DUTS * NUM_COPIES * COMMIT_W + 1000;
     stimulus = process::self();
     stimulus.srandom(seed);
     $display("tb_ec_out_ports: seed %0d, %0d random cycles, upsets %0d%%, resets %0d per mille",
@@ -573,17 +697,40 @@ module tb_ec_out_ports;
     upset_sweep();
     fill_ports(1'b1);
     upset_sweep();
+    commit_upset_sweep(1'b1);
+    fill_ports(1'b0);
+    commit_upset_sweep(1'b0);
 
     previous_upset = 1'b0;
+    previous_commit_upset = 1'b0;
+    last_upset = '{default: 0};
     for (int unsigned count = 0; count < random_cycles; count++) begin
       if ($urandom_range(999, 0) < reset_per_mille) begin
         reset_pulse(random_op(), $urandom_range(3, 1));
         previous_upset = 1'b0;
+        previous_commit_upset = 1'b0;
       end else begin
         bit do_upset;
         do_upset = (back_to_back_upsets != 0 || !previous_upset) &&
             ($urandom_range(99, 0) < upset_percent);
-        run_cycle(random_op(), do_upset, random_upset(), do_upset && previous_upset);
+        // A commit upset shows in its copy at the sample one edge before the
+        // next cycle's, so a copy upset right after it would be a double
+        // upset for the design's repair assertion: the next cycle has none.
+        if (!do_upset && $urandom_range(99, 0) < upset_percent / 3) begin
+          run_commit_upset(random_op(), random_commit_upset(), random_op());
+          previous_commit_upset = 1'b1;
+        end else begin
+          upset_t upset;
+          if (previous_commit_upset) do_upset = 1'b0;
+          // Back to back, the second upset hits another bit: the same bit
+          // twice in a row is two upsets of one flop, which the design's
+          // per-bit repair assertion takes for a failed repair.
+          upset = random_upset();
+          while (do_upset && previous_upset && upset == last_upset) upset = random_upset();
+          run_cycle(random_op(), do_upset, upset, do_upset && previous_upset);
+          if (do_upset) last_upset = upset;
+          previous_commit_upset = 1'b0;
+        end
         previous_upset = do_upset;
       end
     end
@@ -608,13 +755,18 @@ module tb_ec_out_ports;
              cov_reset_lost_write);
     $display("COVER inputs ignored in reset %0d, out_o changes checked %0d", cov_ignored_in_reset,
              cov_out_changes);
+    $display("COVER commit upsets %0d, reached their copy %0d (safe/we/idx/data %0d/%0d/%0d/%0d)",
+             cov_commit_upsets, cov_commit_reached, cov_commit_field[0], cov_commit_field[1],
+             cov_commit_field[2], cov_commit_field[3]);
 
     for (int port = 0; port < NOUT; port++) begin
       if (cov_writes[port] == 0) report($sformatf("no write to port %0d", port));
     end
     if (cov_safe_over_write == 0 || cov_safe_alone == 0 || cov_upsets_masked == 0 ||
         cov_upset_hold == 0 || cov_upset_write_same_port == 0 || cov_upset_safe == 0 ||
-        cov_resets == 0 || cov_reset_lost_write == 0 || cov_ignored_in_reset == 0) begin
+        cov_resets == 0 || cov_reset_lost_write == 0 || cov_ignored_in_reset == 0 ||
+        cov_commit_field[0] == 0 || cov_commit_field[1] == 0 || cov_commit_field[2] == 0 ||
+        cov_commit_field[3] == 0) begin
       report("traffic missed a cover point");
     end
     results.finish($sformatf(" over %0d cycles, seed %0d", u_clock.cycle_count, seed));

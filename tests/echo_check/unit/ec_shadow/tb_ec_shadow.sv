@@ -118,7 +118,7 @@ module tb_ec_shadow;
   bit pipe_br_taken;
   bit pipe_retired_zero;  // the reference retired a zero result this cycle
   // The checker's own flag as the specification sets it: at the edge closing
-  // a cycle in which it agreed on a zero result.
+  // a retirement cycle in which its own result was zero.
   bit chk_taken;
 
   // Last retired slot, for stale repeats and fall-through slots.
@@ -236,11 +236,13 @@ module tb_ec_shadow;
     end
 
     @(posedge clk);
-    // On agreement the checker writes and steps; a load wins for the PC and
-    // a clear wins over the write.
-    if (agree) chk_machine.commit(chk_wa, chk_result, chk_next_pc);
+    // On every retirement, agreeing or not, the checker writes its own
+    // result and steps (a mismatch latches the fault, so only the output
+    // write waits for agreement); a load wins for the PC and a clear wins
+    // over the write. Its taken flag follows its own zero flag.
+    if (stim.retire_valid) chk_machine.commit(chk_wa, chk_result, chk_next_pc);
     if (stim.load) chk_machine.load(stim.load_pc, stim.load_bank, stim.clear);
-    chk_taken = agree && chk_zero;
+    chk_taken = stim.retire_valid && chk_zero;
     pipe_br_taken = pipe_retired_zero;
     pipe_retired_zero = 1'b0;
     @(negedge clk);
@@ -501,8 +503,9 @@ module tb_ec_shadow;
   // A retirement presented in a load cycle with a PC difference. The switch
   // empties the pipe before a load, so this is the unit's contract only:
   // write address and data are still compared there (variants 0 and 1, a
-  // corrupted slot the pipeline did not retire, so neither model writes),
-  // and a slot that agrees is a checked retirement (variant 2).
+  // corrupted slot: the checker still executes it and writes its own
+  // result, so the reference takes the same step), and a slot that agrees
+  // is a checked retirement (variant 2).
   task automatic directed_retire_in_load(input int unsigned variant, input bit taken_wrong);
     stim_t stim;
     bit [3:0] predicted, expected;
@@ -528,10 +531,10 @@ module tb_ec_shadow;
         expected = 4'b0010;
       end
       default: begin
-        retire_reference(wa, wd, next_pc);
         expected = 4'b0000;
       end
     endcase
+    retire_reference(wa, wd, next_pc);
     dir_retire_in_load[variant]++;
     maybe_refill(stim.load_bank);
     cov_load++;
@@ -740,7 +743,7 @@ module tb_ec_shadow;
     end else begin
       inj_masked[kind]++;
     end
-    // The checker neither writes nor steps while it disagrees; keep checking.
+    // The checker keeps writing and stepping while it disagrees; keep checking.
     repeat ($urandom_range(0, 3)) stream_cycle(1'b0, 1'b0, predicted);
     load_cycle(1'b1);
     if (!ref_machine.same_as(chk_machine))
