@@ -1,0 +1,124 @@
+// Concurrent assertions of ec_prog_store, bound into every instance: the
+// store guard of the proof (no write reaches a bank either machine runs or
+// a pending switch will activate; prog_err_o pulses exactly for a dropped
+// write), from the ports and the two banks' words.
+module ec_guard_sva (
+    input logic                                                         clk_i,
+    input logic                                                         rst_ni,
+    input logic                                                         req_valid_i,
+    input logic                                                         req_bank_i,
+    input ec_pkg::pc_t                                                  req_addr_i,
+    input ec_pkg::instr_t                                               req_data_i,
+    input logic                                                         a_bank_i,
+    input logic                                                         b_bank_i,
+    input logic                                                         started_i,
+    input logic                                                         pending_i,
+    input logic                                                         pending_bank_i,
+    input logic                                                         prog_err_i,
+    input logic           [ec_pkg::PROG_DEPTH-1:0][ec_pkg::INSTR_W-1:0] bank0_i,
+    input logic           [ec_pkg::PROG_DEPTH-1:0][ec_pkg::INSTR_W-1:0] bank1_i
+);
+
+  // Set by a bench, through a hierarchical reference, while it forces an
+  // upset into the store; nothing in the design writes it.
+  bit   upset_expected = 1'b0;
+
+  // A reset has been applied: before the first one the design's flops and
+  // this module's own registers hold unrelated random values.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  // A bank is protected when either machine runs it (once started) or a
+  // pending switch will activate it.
+  logic [ec_pkg::NBANKS-1:0] bank_protected;
+  logic                      write_drop;
+  logic                      write_accept;
+
+  for (genvar b = 0; b < ec_pkg::NBANKS; b++) begin : gen_protected
+    assign bank_protected[b] = (started_i && (a_bank_i == 1'(b) || b_bank_i == 1'(b))) ||
+                               (pending_i && pending_bank_i == 1'(b));
+  end
+
+  assign write_drop   = req_valid_i && bank_protected[req_bank_i];
+  assign write_accept = req_valid_i && !bank_protected[req_bank_i];
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni || !reset_seen_q || upset_expected);
+
+  // verilog_format: off
+  a_guard_err_after_drop :
+  assert property (write_drop |=> prog_err_i)
+  else $error("a_guard_err_after_drop: dropped write without prog_err_o");
+
+  a_guard_err_only_after_drop :
+  assert property (!write_drop |=> !prog_err_i)
+  else $error("a_guard_err_only_after_drop: prog_err_o without a dropped write");
+
+  a_guard_bank0_protected :
+  assert property (bank_protected[0] |=> $stable(bank0_i))
+  else $error("a_guard_bank0_protected: a write reached bank 0 while active or pending");
+
+  a_guard_bank1_protected :
+  assert property (bank_protected[1] |=> $stable(bank1_i))
+  else $error("a_guard_bank1_protected: a write reached bank 1 while active or pending");
+
+  a_guard_bank0_only_by_accept :
+  assert property (!(write_accept && !req_bank_i) |=> $stable(bank0_i))
+  else $error("a_guard_bank0_only_by_accept: bank 0 changed without an accepted write");
+
+  a_guard_bank1_only_by_accept :
+  assert property (!(write_accept && req_bank_i) |=> $stable(bank1_i))
+  else $error("a_guard_bank1_only_by_accept: bank 1 changed without an accepted write");
+
+  a_guard_accept_lands :
+  assert property (write_accept |=>
+      ($past(req_bank_i) ? bank1_i[$past(req_addr_i)] : bank0_i[$past(req_addr_i)])
+      == $past(req_data_i))
+  else $error("a_guard_accept_lands: an accepted write is not in its bank");
+  // verilog_format: on
+
+  // ---------------------------------------------------------------------------
+  // Evaluation counts
+  // ---------------------------------------------------------------------------
+  localparam int unsigned COUNT_ACCEPT = 0;
+  localparam int unsigned COUNT_DROP_ACTIVE = 1;
+  localparam int unsigned COUNT_DROP_PENDING = 2;
+  localparam int unsigned NUM_COUNTS = 3;
+
+  logic        [NUM_COUNTS-1:0] count_events;
+  int unsigned                  checked_cycles;
+  int unsigned                  disabled_cycles;
+  int unsigned                  counts          [NUM_COUNTS];
+
+  assign count_events[COUNT_ACCEPT] = write_accept;
+  assign count_events[COUNT_DROP_ACTIVE] = write_drop && started_i &&
+      (req_bank_i == a_bank_i || req_bank_i == b_bank_i);
+  assign count_events[COUNT_DROP_PENDING] = write_drop && pending_i && req_bank_i == pending_bank_i;
+
+  ec_sva_count #(
+      .NUM_EVENTS(NUM_COUNTS)
+  ) u_count (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .upset_expected_i (upset_expected),
+      .events_i         (count_events),
+      .checked_cycles_o (checked_cycles),
+      .disabled_cycles_o(disabled_cycles),
+      .event_counts_o   (counts)
+  );
+
+  final begin
+    $display(
+        "COVER sva %m: %0d cycles checked, %0d off for an expected upset, %0d writes accepted, %0d dropped at an active bank, %0d dropped at the pending bank",
+        checked_cycles, disabled_cycles, counts[COUNT_ACCEPT], counts[COUNT_DROP_ACTIVE],
+        counts[COUNT_DROP_PENDING]);
+  end
+
+endmodule

@@ -1,0 +1,31 @@
+// Binds the top-level control assertions into every echo_check instance, on
+// the synchronized reset that all its flops use.
+bind echo_check ec_top_ctrl_sva u_top_ctrl_sva (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_sync_n),
+    .req_valid_i     (cfg_req_i.valid),
+    .status_a_i      (sw_a_status),
+    .status_b_i      (sw_b_status),
+    .ack_a_i         (sw_a_ack),
+    .ack_b_i         (sw_b_ack),
+    .cfg_ack_i       (cfg_ack_o),
+    .clear_a_i       (sw_a_clear),
+    .clear_b_i       (sw_b_clear),
+    .pending_a_i     (sw_a_pending),
+    .pending_bank_a_i(sw_a_pending_bank),
+    .started_a_i     (sw_a_started),
+    .pipe_bank_i     (pipe_bank),
+    .shadow_bank_i   (shadow_bank),
+    .mismatch_i      (fault_mismatch),
+    .fault_i         (fault_o),
+    .fault_latched_i (fault_latched),
+    .fault_cause_i   (fault_cause_o),
+    .out_we_i        (shadow_out_we),
+    .out_idx_i       (shadow_out_idx),
+    .out_data_i      (shadow_out_data),
+    .out_i           (out_o),
+    .safe_out_i      (CFG.safe_out),
+    .prog_valid_i    (prog_req_i.valid),
+    .prog_bank_i     (prog_req_i.bank),
+    .prog_err_i      (prog_err_o)
+);
