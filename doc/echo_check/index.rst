@@ -39,5 +39,11 @@ page                                           content
                                                ports, upset policy, targets
 `Interfaces <interfaces.rst>`_                 ports, parameters and timing of echo_check,
                                                the package, every unit's ports, the wiring
-`Verification <verification.rst>`_             unit and top-level tests, proofs, cover points
+`Verification <verification.rst>`_             unit and top-level tests, proofs, coverage,
+                                               mutants
+`Upset campaign <upset.rst>`_                  single-bit upset campaign: method, population,
+                                               exclusions, window, classes, figures, misses,
+                                               deliberate test bugs
+`Implementation <implementation.rst>`_         flow settings, constraints, I/O budgets,
+                                               timing exception, timing and layout figures
 ============================================== ==============================================

@@ -205,50 +205,48 @@ Proofs
 ------
 
 Times are from one ``make formal`` run (the repository's 18 runs, pwm's
-included, four side by side: 8 min 9 s of wall time, all passed) on the
+included, four side by side: 8 min 37 s of wall time, all passed) on the
 shared 8-core machine while a layout and other builds ran beside it (load
-average 11 to 16). An earlier run on a quieter machine took 60 s, 2 s,
-64 s, 62 s, 11 s and 203 s for the six ``ec_core_formal`` runs; run one
-at a time at a load average of about 12, the six ``ec_top_formal`` runs
-took 1 s (compare), 1 s (switch), 1 s (fault), 5 s (out), 36 s (guard)
-and 22 s (cover).
+average 16 to 19); they vary by a factor of two or more with the load.
+An earlier run on a quieter machine took 60 s, 2 s, 64 s, 62 s, 11 s and
+203 s for the six ``ec_core_formal`` runs.
 
 ==================== ===== =============== ===== ============== ===== =====================================
 run                  mode  engine          depth result         time  what it shows
 ==================== ===== =============== ===== ============== ===== =====================================
-ec_core_mismatch     prove smtbmc bitwuzla 1     pass           299 s without an upset the checker never
+ec_core_mismatch     prove smtbmc bitwuzla 1     pass           398 s without an upset the checker never
                                                                       reports a mismatch (``a_no_mismatch``)
-ec_vpc_slots         prove smtbmc bitwuzla 1     pass           8 s   the restated vpc on its own: slot
+ec_vpc_slots         prove smtbmc bitwuzla 1     pass           9 s   the restated vpc on its own: slot
                                                                       PCs, ec_vpc computes the restated
                                                                       function, and it is the PC of the
                                                                       next instruction to retire
-ec_vpc_shadow_pc     prove smtbmc bitwuzla 1     pass           166 s the checker's PC equals vpc in every
+ec_vpc_shadow_pc     prove smtbmc bitwuzla 1     pass           222 s the checker's PC equals vpc in every
                                                                       cycle
-ivpc_no_bubble       prove smtbmc bitwuzla 1     pass           391 s with fetch never stopped after the
+ivpc_no_bubble       prove smtbmc bitwuzla 1     pass           413 s with fetch never stopped after the
                                                                       start, the reference's ivpc equals
                                                                       the checker's PC in every cycle
-ivpc_reference_xfail bmc   smtbmc bitwuzla 14    fail, expected 27 s  the reference's ivpc differs from the
+ivpc_reference_xfail bmc   smtbmc bitwuzla 14    fail, expected 38 s  the reference's ivpc differs from the
                                                                       checker's PC: counterexample at step
                                                                       8, with a drain bubble (Architecture,
                                                                       Virtual PC)
-ec_core_cover        cover smtbmc bitwuzla 30    pass           481 s every cover below is reached
-ec_top_switch        prove smtbmc bitwuzla 1     pass           3 s   the switch timeline of both copies
+ec_core_cover        cover smtbmc bitwuzla 30    pass           514 s every cover below is reached
+ec_top_switch        prove smtbmc bitwuzla 1     pass           13 s  the switch timeline of both copies
                                                                       and ``cfg_ack_o``; the copies agree
-ec_top_fault         prove smtbmc bitwuzla 1     pass           13 s  the fault latch and its cause, fetch
+ec_top_fault         prove smtbmc bitwuzla 1     pass           3 s   the fault latch and its cause, fetch
                                                                       stopped while faulted, the bank
                                                                       compare (not in a recovery load)
-ec_top_out           prove smtbmc bitwuzla 1     pass           8 s   ``out_o`` moves only by a checked
+ec_top_out           prove smtbmc bitwuzla 1     pass           15 s  ``out_o`` moves only by a checked
                                                                       write or to SAFE_OUT, is safe after
                                                                       a mismatch, and is the vote
-ec_top_guard         prove smtbmc bitwuzla 1     pass           65 s  no write reaches an active or a
+ec_top_guard         prove smtbmc bitwuzla 1     pass           84 s  no write reaches an active or a
                                                                       pending bank or lands in reset;
                                                                       ``prog_err_o`` exactly for a dropped
                                                                       write
-ec_top_compare       prove smtbmc bitwuzla 1     pass           8 s   for any pair of switch-copy states:
+ec_top_compare       prove smtbmc bitwuzla 1     pass           4 s   for any pair of switch-copy states:
                                                                       the PC and switch causes and
                                                                       ``fault_o`` are the specification's
                                                                       compares of the banks and the copies
-ec_top_cover         cover smtbmc bitwuzla 24    pass           60 s  every cover of Top-level control is
+ec_top_cover         cover smtbmc bitwuzla 24    pass           45 s  every cover of Top-level control is
                                                                       reached
 ==================== ===== =============== ===== ============== ===== =====================================
 
@@ -881,3 +879,65 @@ left only the switch controller's default arm unhit.
 The run took 306 s of wall time on the shared 8-core machine at a load
 average of 11 to 17 (the previous run took 665 s at a load of 16 to 24;
 wall times on this machine vary with its load).
+
+Mutants
+=======
+
+``make mutants`` applies 30 one-line RTL faults, each a deliberate test
+bug, to its own copy of the tree (never to the product), builds the bench
+named in its row there and runs the named line of that bench's run list
+(``tests/tools/run_mutants``). A fault is killed when that run fails by its
+own checks; a build error or a wall-clock time-out is no kill, and the
+target fails on either, on any survivor that is not one of at most two
+waived rows, and on a row whose old text no longer stands at its line.
+
+The table is ``tests/cases/echo_check.mutants``: file, line, class, bench,
+run line, old text, new text and expectation. The lines were drawn once
+with ``shuf`` (random source ``yes 20261219``) from the candidate list of
+``tests/tools/mutant_lines`` (every synthesizable statement line of
+rtl/echo_check, assertion sections left out, classed control or data), 15
+from each class; the table's header gives the commands. The new text of
+each row was then written as a plausible one-line design slip at that line.
+
+Result of ``make mutants`` on the landed RTL: 30 killed, 0 survived, none
+waived. The first check that failed in each run:
+
+=== ==================== ======= ========================================================== ==================================
+id  line                 class   test run                                                   first check that failed
+=== ==================== ======= ========================================================== ==================================
+c01 ec_pipe.sv:107       control ec_pipe +seed=1 +cycles=60000                              bench check
+c02 ec_switch_ctrl.sv:91 control ec_switch_ctrl +seed=1 +switches=400                       bench check
+c03 ec_rst_sync.sv:37    control ec_rst_sync +seed=1                                        bench check
+c04 ec_pipe.sv:66        control ec_pipe +seed=1 +cycles=60000                              assertion a_p3_level
+c05 ec_fault_ctrl.sv:37  control ec_fault_ctrl +seed=1                                      bench check
+c06 ec_fault_ctrl.sv:24  control ec_fault_ctrl +seed=1                                      bench check
+c07 ec_pipe.sv:75        control ec_pipe +seed=1 +cycles=60000                              assertion a_operand_onehot
+c08 ec_pipe.sv:47        control ec_pipe +seed=1 +cycles=60000                              bench check
+c09 ec_fault_ctrl.sv:58  control ec_fault_ctrl +seed=1                                      bench check
+c10 ec_regarray.sv:41    control ec_regarray +seed=1                                        assertion a_hold_without_write
+c11 ec_fault_ctrl.sv:44  control ec_fault_ctrl +seed=1                                      bench check
+c12 echo_check.sv:277    control echo_check_top +test=fault_causes +seed=1                  bench check
+c13 ec_prog_store.sv:54  control ec_prog_store +seed=1                                      bench check
+c14 ec_pipe.sv:78        control ec_pipe +seed=1 +cycles=60000                              assertion a_operand_onehot
+c15 ec_prog_store.sv:43  control ec_prog_store +seed=1                                      assertion a_pending_bank_protected
+d01 ec_shadow.sv:154     data    ec_shadow +seed=1 +mode=clean +cycles=30000 +load_cases=40 bench check
+d02 ec_rst_sync.sv:31    data    ec_rst_sync +seed=1                                        bench check
+d03 ec_pipe.sv:45        data    ec_pipe +seed=1 +cycles=60000                              assertion a_p3_level
+d04 ec_pipe.sv:70        data    ec_pipe +seed=1 +cycles=60000                              assertion a_p3_level
+d05 ec_out_ports.sv:93   data    ec_out_ports +seed=1                                       bench check
+d06 ec_alu.sv:36         data    ec_alu +seed=1                                             bench check
+d07 echo_check.sv:114    data    echo_check_top +test=random +seed=1 +cycles=60000          bench check
+d08 ec_out_ports.sv:57   data    ec_out_ports +seed=1                                       bench check
+d09 ec_alu.sv:49         data    ec_alu +seed=1                                             bench check
+d10 ec_alu.sv:30         data    ec_alu +seed=1                                             bench check
+d11 ec_pipe.sv:140       data    ec_pipe +seed=1 +cycles=60000                              bench check
+d12 ec_pipe.sv:124       data    ec_pipe +seed=1 +cycles=60000                              assertion a_p2_level
+d13 ec_pipe.sv:48        data    ec_pipe +seed=1 +cycles=60000                              assertion a_p3_in_operand
+d14 ec_out_ports.sv:70   data    ec_out_ports +seed=1                                       bench check
+d15 ec_alu.sv:40         data    ec_alu +seed=1                                             bench check
+=== ==================== ======= ========================================================== ==================================
+
+Nine of the 30 were first caught by an assertion (the RTL's own or an SVA
+twin of a proof), which stops the run with an error exit before the
+bench's own model comparison reaches the fault; the other 21 by the bench's
+comparison against its model.
