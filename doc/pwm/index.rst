@@ -1,0 +1,78 @@
+=================
+pwm specification
+=================
+
+pwm is a PWM generator for the half bridges of a motor or brake stage:
+``NUM_CH`` channel pairs (a high-side and a low-side output each) from one
+16-bit time base, with compare shadows, action qualifiers, dead band, a
+shoot-through interlock as the last stage of every pair, trip zones,
+phase synchronization and ADC start-of-conversion events. It is a block
+of its own: it needs only the shared primitives in ``rtl/common/``.
+
+================ ===========================================================
+item             figure
+================ ===========================================================
+clock            one, 400 MHz on ASAP7 (2,500 ps)
+reset            ``rst_ni``, active low, asserted asynchronously, released
+                 through the two-flop reset synchronizer
+channels         ``CFG.num_ch`` pairs, default 3, at most 8
+time base        16-bit counter, prescaler 1 to 256, up or up-down
+compares         A and B per channel, 16 bits, shadowed, four load modes
+dead band        rising and falling delays of 10 bits (clocks), never
+                 below ``CFG.min_dead`` (default 8 clocks, 20 ns)
+interlock        never both sides on; each side off for at least
+                 ``CFG.min_dead`` clocks after the other turned off
+trip inputs      ``CFG.num_trip``, default 2, at most 8; synchronized and
+                 filtered path (one-shot, cycle-by-cycle) and an
+                 asynchronous path that needs no clock
+events           two ADC start-of-conversion outputs, every 1st to 16th
+                 match
+bus              the companion blocks' register bus (``cmn_pkg``)
+================ ===========================================================
+
+============================================== ==============================================
+page                                           content
+============================================== ==============================================
+`Architecture <architecture.rst>`_             block diagram, units, time base, compares,
+                                               action qualifier, dead band, interlock, trip
+                                               zones, events, latencies, the cycle model
+`Registers <registers.rst>`_                   register map, fields, access, reset values,
+                                               side effects, bus errors
+`Interfaces <interfaces.rst>`_                 ports, parameters, the package, unit ports,
+                                               I/O timing budget
+`Verification <verification.rst>`_             unit and top-level tests, proof
+============================================== ==============================================
+
+Targets
+=======
+
+The requirement's figures. The measured column names the make target that
+measured each figure, from the runs of the current run lists.
+
+======================= ============================================= =====================================
+target                  required                                      measured
+======================= ============================================= =====================================
+duty and dead time      exact to one clock against the model in       pins equal to the model in every
+                        every cycle                                   cycle: 1,403,582 cycles over the
+                                                                      eight runs (``make test``, bench
+                                                                      pwm_top); time base, dead band and
+                                                                      interlock equal to their models in
+                                                                      every cycle (unit benches)
+shadow loads            new values take effect only at the            part of the same per-cycle model
+                        selected boundary                             comparison (bench pwm_top)
+trip, synchronized      pins off at most 3 clocks after the trip      worst 3 clocks beyond the filter
+path                    pin is sampled high (filter length 0; the     (``make test``, bench pwm_top)
+                        filter adds its length ``F``)
+trip, asynchronous      pins off with no clock edge                   4 of 4 with the clock stopped
+path                                                                  (``make test``, bench pwm_top)
+shoot-through           high and low side never on together: an       0 cycles with both on in every run
+                        assertion in every cycle of every test and    (``make test``); proved by
+                        a proof for any register contents and inputs  k-induction for the top level
+                                                                      (default and widest CFG) and the
+                                                                      interlock alone (the pwm proofs of
+                                                                      ``make formal``)
+clock                   400 MHz on ASAP7, pre-placement timing met    met before placement: worst setup
+                        at the slow corner                            slack +759.1 ps at WC on data pins
+                                                                      (``make timing-pwm``); not placed
+                                                                      or routed
+======================= ============================================= =====================================

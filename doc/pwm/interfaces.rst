@@ -1,0 +1,178 @@
+==========
+Interfaces
+==========
+
+Types, constants and helpers come from ``pwm_pkg`` and ``cmn_pkg``;
+modules name them with the package prefix and import nothing. Every
+sequential unit has ``clk_i`` (rising edge) and ``rst_ni`` (active low,
+asserted asynchronously); inside the block ``rst_ni`` is the output of the
+reset synchronizer.
+
+Top level: pwm
+==============
+
+Parameters
+----------
+
+========== ======================== ==========================================
+parameter  default                  meaning
+========== ======================== ==========================================
+CFG        pwm_pkg::PWM_CFG_DEFAULT ``pwm_pkg::pwm_cfg_t``, below
+reg_req_t  cmn_pkg::reg_req_t       type of ``reg_req_i``
+reg_rsp_t  cmn_pkg::reg_rsp_t       type of ``reg_rsp_o``
+========== ======================== ==========================================
+
+A replacement bus type keeps the fields the RTL reads and writes, with the
+same names and widths: valid, write, addr (12), wdata (32), wstrb (4);
+valid, rdata (32), error.
+
+``pwm_cfg_t`` (packed, every field ``int unsigned`` or 8 bits):
+
+============== ======= ==================================================
+field          default meaning
+============== ======= ==================================================
+num_ch         3       channel pairs, 1 to 8
+num_trip       2       trip inputs, 1 to 8
+min_dead       8       minimum dead time in clocks, 1 to 1023: the
+                       interlock's floor and the dead-band clamp
+trip_ost_en    0xFF    reset value of ``TZ_SEL.OST_EN`` (every trip
+                       latches a one-shot trip out of reset)
+trip_cbc_en    0x00    reset value of ``TZ_SEL.CBC_EN``
+trip_async_en  0xFF    reset value of ``TZ_SEL.ASYNC_EN`` (the
+                       asynchronous gate is on out of reset)
+trip_lock      0x00    trip inputs software cannot disable: their
+                       ``TZ_SEL.OST_EN`` and ``ASYNC_EN`` bits are set
+                       out of reset and stay set (the register clamps)
+============== ======= ==================================================
+
+Ports
+-----
+
+=========== === =============== ============ ===========================================
+port        dir type            bits         meaning
+=========== === =============== ============ ===========================================
+clk_i       in  logic           1            the one clock (400 MHz)
+rst_ni      in  logic           1            reset, active low, asserted asynchronously
+reg_req_i   in  reg_req_t       50           register bus request
+reg_rsp_o   out reg_rsp_t       34           register bus response, registered
+trip_i      in  logic           num_trip     trip inputs, active high, asynchronous
+sync_i      in  logic           1            phase sync in, rising edge, asynchronous
+sync_o      out logic           1            phase sync out, one-cycle pulse, registered
+pwm_hi_o    out logic           num_ch       high-side outputs, 1 = on; registered, then
+                                             gated by the asynchronous trip
+pwm_lo_o    out logic           num_ch       low-side outputs, 1 = on; as pwm_hi_o
+soc_o       out logic           2            ADC start of conversion A (bit 0) and B,
+                                             one-cycle pulses, registered
+irq_o       out logic           1            interrupt, OR of STATUS and IRQ_EN,
+                                             registered
+=========== === =============== ============ ===========================================
+
+The outputs are active high (1 = switch on); a gate driver with active-low
+inputs inverts on the board. Every output is 0 during reset.
+
+Package pwm_pkg
+===============
+
+========================= =================================================
+item                      content
+========================= =================================================
+widths                    ``CNT_W`` 16, ``PRESC_W`` 8, ``DEAD_W`` 10,
+                          ``FILT_W`` 8, ``SOC_N_W`` 4, ``NUM_SOC`` 2,
+                          ``MAX_CH`` 8, ``MAX_TRIP`` 8, ``SYNC_STAGES`` 2
+codes                     ``dir_e`` (UP, DOWN), ``cnt_mode_e`` (UP, UPDOWN),
+                          ``load_mode_e``, ``aq_act_e``, ``trip_act_e``,
+                          ``soc_dir_e``, ``synco_sel_e``
+registers                 byte offsets ``REG_*`` and ``CH_*``, ``CH_BASE``,
+                          ``CH_STRIDE``; field structs ``ctrl_t``,
+                          ``ch_ctrl_t``, ``aq_ctrl_t``, ``db_delay_t``,
+                          ``tz_sel_t``, ``soc_ctrl_t``; STATUS bit
+                          positions
+configuration             ``pwm_cfg_t``, ``PWM_CFG_DEFAULT``
+events                    ``tb_evt_t`` (entry, zero, period),
+                          ``cmp_evt_t`` (CAU, CAD, CBU, CBD)
+========================= =================================================
+
+Unit interfaces
+===============
+
+==================== ===================================================================
+unit                 ports (besides clk_i, rst_ni)
+==================== ===================================================================
+pwm_timebase         in: en, mode, lock, prd_imm, phsen, phsdir, synco_sel, prescale,
+                     phase, prd_we, prd_wdata (the merged write), sync_async_i (the raw
+                     pin, synchronized inside), swsync_i (the CMD write decode,
+                     registered inside: high in c gives ``sync_evt`` in c + 1),
+                     cmpb0_evt_i; out: cnt, dir, prd (active), prd_shadow, evt
+                     (``tb_evt_t``), sync_o
+pwm_compare          in: shadow_a_we, shadow_a_wdata, shadow_b_we, shadow_b_wdata,
+                     loada, loadb, lock, cnt, dir, tb_evt; out: cmpa, cmpb (active),
+                     shadow_a, shadow_b, evt (``cmp_evt_t``)
+pwm_action           in: zero, period, cmp_evt, aq_a, aq_b (``aq_ctrl_t``); out: aq_a,
+                     aq_b
+pwm_deadband         in: aq_a, aq_b, db_dual, db_inv, db_src, red, fed; out: db_hi, db_lo
+pwm_trip             parameter NUM_TRIP; in: trip_async_i (raw pins, synchronized
+                     inside), ost_en, cbc_en, filt, frc_ost, frc_cbc, clr_ost, zero;
+                     out: trip (comb.), ost, cbc, cbc_set (comb.), sync (``s``), hit
+                     (comb.)
+pwm_interlock        parameter MIN_DEAD; in: req_hi_i, req_lo_i; out: hi_o, lo_o,
+                     suppress_o (comb.)
+pwm_event            in: soc_val, soc_dir, soc_n, soc_we (any write to the SOC
+                     register), cnt, dir, entry; out: soc_o (registered), fire_o
+                     (comb., the cycle before the pulse, for the status bit)
+pwm_regs             parameters CFG, reg_req_t, reg_rsp_t; in: the bus request, the
+                     units' readback and status sources; out: the bus response, every
+                     configuration field, write strobes and merged write data of the
+                     shadows, command pulses, irq_o
+==================== ===================================================================
+
+``pwm_interlock`` stands alone: its rule uses only its inputs, its own
+registers and ``MIN_DEAD``, so it can be proved on its own for any
+request sequence.
+
+Timing
+======
+
+One clock, ``clk_i``, 2,500 ps. I/O budget per port class (in the SDC,
+``flow/pwm/constraint.sdc``):
+
+============================ =====================================================
+port class                   budget
+============================ =====================================================
+``reg_req_i``                input delay 40% of the period (a registered neighbour
+                             on the same clock and its wiring)
+``reg_rsp_o``, ``sync_o``,   output delay 40% of the period; every one is a flop
+``soc_o``, ``irq_o``
+``pwm_hi_o``, ``pwm_lo_o``   output delay 40% from the clock (output register and
+                             the gate)
+``trip_i``, ``sync_i``       asynchronous: no input delay; the paths into the
+                             synchronizers' first flops are false paths (the
+                             synchronizer resolves them)
+``trip_i`` to ``pwm_*_o``    the asynchronous trip gate, a deliberate
+                             combinational pin-to-pin path: maximum delay
+                             1,000 ps, unclocked, so the gate is short
+``rst_ni``                   false path: it reaches only the reset synchronizer's
+                             clear pins; its release is re-timed there
+============================ =====================================================
+
+Pre-placement timing at the slow corner (WC), default CFG (3 channels, 2
+trip inputs), from ``make timing-pwm`` (the stock OpenROAD flow through
+floorplan, then the ten worst setup paths on data pins; the reset net is
+unbuffered before placement):
+
+======================================================= =============================
+figure                                                  value
+======================================================= =============================
+worst setup slack at WC, data pins                      +759.1 ps (1,707.0 ps arrival)
+ten worst paths                                         ``reg_req_i`` to the active
+                                                        compare registers (the
+                                                        immediate-mode write path),
+                                                        +759.1 to +787.1 ps
+every check: WC setup (worst: reset recovery)           +260.0 ps
+every check: BC hold                                    +30.8 ps
+======================================================= =============================
+
+The asynchronous trip gate measured 91.98 ps pin to pin against its
+1,000 ps bound, by ``report_checks`` on the floorplan of a hand run of the
+stock flow with ``flow/pwm/config.mk`` (same gate logic as now; its path
+is also inside the "every check" figure above). Not yet run: placement,
+clock tree, routing and sign-off at both corners.

@@ -1,0 +1,22 @@
+# pwm_interlock alone, CFG's default minimum dead time (8 clocks): never
+# both sides on, and each side off for at least 8 clocks after the other
+# turned off, for every request sequence and reset; k-induction (the base
+# case of 24 steps reaches a turn-on after a full dead time from reset).
+[options]
+mode prove
+depth 24
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DSYNTHESIS -DPWM_FORMAL cmn_pkg.sv pwm_pkg.sv pwm_interlock.sv pwm_shoot_through_check.sv pwm_interlock_formal.sv --top pwm_interlock_formal
+prep -top pwm_interlock_formal
+
+# Paths are from the repository root, where make formal runs sby.
+[files]
+rtl/common/cmn_pkg.sv
+rtl/pwm/pwm_pkg.sv
+rtl/pwm/pwm_interlock.sv
+formal/pwm/pwm_shoot_through_check.sv
+formal/pwm/pwm_interlock_formal.sv

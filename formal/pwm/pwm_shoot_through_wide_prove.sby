@@ -1,0 +1,33 @@
+# The whole pwm block with the widest CFG (8 pairs, 8 trip inputs, minimum
+# dead time 2, cycle-by-cycle trips out of reset): no pair has both sides
+# on and no side turns on within 2 clocks after the other turned off, at
+# the pins, for any bus requests, trip and sync inputs and resets.
+[options]
+mode prove
+depth 12
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DSYNTHESIS -DPWM_FORMAL -DPWM_FORMAL_CFG_WIDE cmn_pkg.sv cmn_sync.sv cmn_rst_sync.sv pwm_pkg.sv pwm_interlock.sv pwm_timebase.sv pwm_compare.sv pwm_action.sv pwm_deadband.sv pwm_trip.sv pwm_event.sv pwm_regs.sv pwm.sv pwm_shoot_through_check.sv pwm_top_formal_pkg.sv pwm_top_formal.sv --top pwm_top_formal
+prep -top pwm_top_formal
+
+# Paths are from the repository root, where make formal runs sby.
+[files]
+rtl/common/cmn_pkg.sv
+rtl/common/cmn_sync.sv
+rtl/common/cmn_rst_sync.sv
+rtl/pwm/pwm_pkg.sv
+rtl/pwm/pwm_interlock.sv
+rtl/pwm/pwm_timebase.sv
+rtl/pwm/pwm_compare.sv
+rtl/pwm/pwm_action.sv
+rtl/pwm/pwm_deadband.sv
+rtl/pwm/pwm_trip.sv
+rtl/pwm/pwm_event.sv
+rtl/pwm/pwm_regs.sv
+rtl/pwm/pwm.sv
+formal/pwm/pwm_shoot_through_check.sv
+formal/pwm/pwm_top_formal_pkg.sv
+formal/pwm/pwm_top_formal.sv

@@ -1,0 +1,13 @@
+rtl/common/cmn_pkg.sv
+rtl/common/cmn_sync.sv
+rtl/common/cmn_rst_sync.sv
+rtl/pwm/pwm_pkg.sv
+rtl/pwm/pwm_interlock.sv
+rtl/pwm/pwm_timebase.sv
+rtl/pwm/pwm_compare.sv
+rtl/pwm/pwm_action.sv
+rtl/pwm/pwm_deadband.sv
+rtl/pwm/pwm_trip.sv
+rtl/pwm/pwm_event.sv
+rtl/pwm/pwm_regs.sv
+rtl/pwm/pwm.sv
