@@ -111,36 +111,47 @@ each drain cycle of a clearing switch, with the same program in both
 banks: ``fault_o`` in the next cycle with the PC cause alone, then, as
 the bank compare is not counted in the load cycle of a switch with the
 fault latched, ``cfg_ack_o`` in cycle 6 with ``fault_o`` and
-``fault_cause_o`` at 0, and the new program running (``fault_causes``). Recovery by one clearing switch from the two
-upsets whose difference stays until the next load (``upset_recovery``):
-either machine's bank select and either switch copy's ``started`` flag,
-each flipped at a cycle of a running program drawn from the seed (four
-rounds of the four upsets, different programs in the two banks, so a
-flipped bank also runs or checks the other bank's words), and the two
-``started`` flags in each drain cycle of the clearing switch; then each of
-the four flipped in the load cycle of a clearing switch with no fault
-latched, where the compares do count: the fault is flagged there, that
-switch acknowledges in cycle 6 with the fault kept and fetch stopped, a
-program write to the idle bank in that cycle is dropped with
-``prog_err_o`` for a bank flip (the guard sees the flipped bank) and
-accepted for a ``started`` flip, and the next clearing switch ends the
-fault. Each is checked by hand: ``fault_o`` in the next cycle (in the same cycle for a
-``started`` flag, the live switch compare), the PC or the switch cause
-(write address and data may join the PC cause when the checker's bank
-flips in a retiring cycle), ``out_o`` at SAFE_OUT and fetch stopped while
-faulted; then ONE clearing switch to the other bank (the second one for
-the load-cycle flips): ``cfg_ack_o`` in
-cycle 6 with ``fault_o`` and ``fault_cause_o`` at 0, the first retirement
-in cycle 9, the new program's first OUT write, both bank selects and both
-``started`` flags as loaded. Run on a copy of the RTL (outside the
-tree) with the bank compare counted in the load cycle, both tests fail at
-that acknowledge (the fault is kept, cause PC); on one with the
+``fault_cause_o`` at 0, and the new program running (``fault_causes``).
+``+test=all`` runs every directed test in one run with a reset between
+them.
+
+Recovery by one clearing switch from the two upsets whose difference
+stays until the next load, either machine's bank select and either
+switch copy's ``started`` flag (``upset_recovery``):
+
+* each flipped at a cycle of a running program drawn from the seed (four
+  rounds of the four upsets; different programs in the two banks, so a
+  flipped bank also runs or checks the other bank's words), and the two
+  ``started`` flags in each drain cycle of the clearing switch: ``fault_o``
+  in the next cycle (in the same cycle for a ``started`` flag, the live
+  switch compare) with the PC or the switch cause (write address and
+  data may join the PC cause when the checker's bank flips in a retiring
+  cycle), ``out_o`` at SAFE_OUT and fetch stopped; then ONE clearing
+  switch to the other bank: ``cfg_ack_o`` in cycle 6 with ``fault_o`` and
+  ``fault_cause_o`` at 0, the first retirement in cycle 9, the new
+  program's first OUT write, both bank selects and both ``started`` flags
+  as loaded;
+* each flipped in the load cycle of a clearing switch with no fault
+  latched, where the compares do count: flagged there, that switch
+  acknowledges in cycle 6 with the fault kept and fetch stopped, a
+  program write to the idle bank in that cycle is dropped with
+  ``prog_err_o`` for a bank flip (the guard sees the flipped bank) and
+  accepted for a ``started`` flip; the next clearing switch ends the
+  fault, checked as above;
+* each flipped in the recovery load of the clearing switch, after a first
+  flip (a ``started`` flag before a bank flip, a bank before a ``started``
+  flip) has latched the fault: not counted there, so ``cfg_ack_o`` in
+  cycle 6 with ``fault_o`` and ``fault_cause_o`` at 0, a write to the idle
+  bank in that cycle dropped with ``prog_err_o`` whenever a flipped bank
+  is in place, and the program running.
+
+Run on copies of the RTL outside the tree: with the bank compare counted
+in the load cycle, ``fault_causes`` and ``upset_recovery`` fail at the
+clearing switch's acknowledge (the fault is kept, cause PC); with the
 ``started`` flags compared there, ``upset_recovery`` does (cause switch);
-on one that leaves both compares out of every load cycle of both copies,
-fault latched or not, ``upset_recovery`` fails at the load-cycle bank
-flip (no fault).
-``+test=all``
-runs every directed test in one run with a reset between them.
+with both compares left out of every load cycle of both copies, fault
+latched or not, ``upset_recovery`` fails at the load-cycle bank flip (no
+fault).
 
 In the fault tests the model follows the register-file upsets (it predicts
 the mismatch), and it follows the bank-select and ``started`` flips: it
@@ -827,12 +838,13 @@ cg_write_drop       a write dropped at the running bank, at the running   4
 cg_reset            the switch state of the cycle a reset asserts: idle   5
                     before the first switch, idle while running, drain,
                     load, acknowledge
-cg_recovery         one clearing switch ends the fault of a pipeline or   19
+cg_recovery         one clearing switch ends the fault of a pipeline or   24
                     checker bank-select flip or a copy A or copy B
                     ``started`` flip, each while running, in a drain
-                    cycle and in the load cycle of a switch with no
-                    fault latched (there the next clearing switch), and
-                    their cross (``fault_causes``, ``upset_recovery``;
+                    cycle, in the load cycle of a switch with no fault
+                    latched (there the next clearing switch) and in the
+                    recovery load of the clearing switch, and their
+                    cross (``fault_causes``, ``upset_recovery``;
                     the bank flips in a drain cycle are
                     ``fault_causes``' cases, the rest
                     ``upset_recovery``'s)
@@ -865,20 +877,21 @@ total              217 of 217     719 of 719
                    (100%)         (100%)
 ================== ============== =============
 
-Covergroup bins: 81 of 81 hit. The fewest hits: a fault of the write
+Covergroup bins: 86 of 86 hit. The fewest hits: a fault of the write
 address, 3 (the ``fault_causes`` run and the two ``all`` runs); a reset
-in the load cycle, 3; each of the four load-cycle flips of
-``cg_recovery``, 5 (three ``upset_recovery`` runs and the two ``all``
-runs); a non-clearing load with the fault latched, 6. Every other bin is
-hit at least 7 times.
+in the load cycle, 3; each of the eight ``cg_recovery`` crosses with the
+load cycle and the recovery load, 5 (three ``upset_recovery`` runs and
+the two ``all`` runs); a non-clearing load with the fault latched, 6.
+Every other bin is hit at least 7 times.
 
 Before the exclusions were added, an earlier run on a previous RTL
 (without the output ports' commit stage and the reset-gated store write)
 left only the switch controller's default arm unhit.
 
-The run took 306 s of wall time on the shared 8-core machine at a load
-average of 11 to 17 (the previous run took 665 s at a load of 16 to 24;
-wall times on this machine vary with its load).
+The run took 217 s of wall time on the shared 8-core machine, with
+``make test-echo_check_top`` running beside it (an earlier run took
+665 s at a load average of 16 to 24; wall times on this machine vary
+with its load).
 
 Mutants
 =======

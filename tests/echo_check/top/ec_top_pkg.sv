@@ -53,9 +53,11 @@ package ec_top_pkg;
   localparam int RECOVER_CHECKER_BANK = 1;
   localparam int RECOVER_STARTED_A = 2;
   localparam int RECOVER_STARTED_B = 3;
+  localparam int RECOVER_KINDS = 4;
   localparam int WHEN_RUNNING = 0;  // at a random cycle of a running program
   localparam int WHEN_DRAIN = 1;  // in a drain cycle of the clearing switch
   localparam int WHEN_LOAD = 2;  // in the load cycle of a switch, no fault latched
+  localparam int WHEN_RECOVERY_LOAD = 3;  // in the load cycle of a clearing switch, fault latched
 
   // Distinctive safe value on every output port.
   localparam ec_pkg::out_vec_t TB_SAFE_OUT = {
@@ -443,7 +445,8 @@ package ec_top_pkg;
     // the load: either machine's bank select, either switch copy's started
     // flag, flipped while running or in the clearing switch's drain; a flip
     // in the load cycle of a switch with no fault latched is flagged there
-    // and ended by the next clearing switch.
+    // and ended by the next clearing switch; a flip in the load cycle of the
+    // clearing switch itself (fault latched) is not counted.
     covergroup cg_recovery;
       cp_kind: coverpoint cv_recover_kind {
         bins pipe_bank = {RECOVER_PIPE_BANK};
@@ -452,7 +455,10 @@ package ec_top_pkg;
         bins copy_b_started = {RECOVER_STARTED_B};
       }
       cp_when: coverpoint cv_recover_when {
-        bins running = {WHEN_RUNNING}; bins drain = {WHEN_DRAIN}; bins load = {WHEN_LOAD};
+        bins running = {WHEN_RUNNING};
+        bins drain = {WHEN_DRAIN};
+        bins load = {WHEN_LOAD};
+        bins recovery_load = {WHEN_RECOVERY_LOAD};
       }
       x_kind_when: cross cp_kind, cp_when;
     endgroup

@@ -1274,7 +1274,8 @@ module tb_echo_check;
   // cycles of a running program (different programs in the two banks, so a
   // flipped bank also runs or checks the other bank's words), then the
   // started flags in each drain cycle of the clearing switch, then each of
-  // the four in the load cycle of a switch with no fault latched
+  // the four in the load cycle of a switch with no fault latched, then each
+  // of the four in the recovery load of a clearing switch
   // --------------------------------------------------------------------------
   localparam int RECOVERY_ROUNDS = 4;
   localparam int RECOVERY_MAX_DELAY = 40;
@@ -1321,6 +1322,104 @@ module tb_echo_check;
       env.run_cycles(env.rng.range(1, RECOVERY_MAX_DELAY));
       recover_with_one_clear(kind, ec_top_pkg::WHEN_LOAD, 0, 2, 16'h0048);
     end
+    // A second flip in the recovery load of the clearing switch that ends
+    // the first one's fault: a bank after a started flip, a started flag
+    // after a bank flip.
+    for (int kind = 0; kind < ec_top_pkg::RECOVER_KINDS; kind++) begin
+      env.switch_to(1'b0, 0, 1'b1);
+      env.run_cycles(env.rng.range(1, RECOVERY_MAX_DELAY));
+      flip_in_recovery_load(
+          kind <= ec_top_pkg::RECOVER_CHECKER_BANK ?
+                                ec_top_pkg::RECOVER_STARTED_A : ec_top_pkg::RECOVER_PIPE_BANK,
+          kind);
+    end
+  endtask
+
+  // first_kind flips while running and latches the fault; second_kind flips
+  // in the load cycle of the clearing switch (bank 0, entry 0) that ends
+  // it: a recovery load, where neither the bank compare nor the copies'
+  // started flags count, so no new fault: fault_o and fault_cause_o are 0
+  // in cycle 6 and bank 0's program runs. A write to the idle bank 1 in
+  // that cycle is dropped with prog_err_o when either upset is a bank (the
+  // guard sees the flipped bank, 0 to 1, still in place) and accepted when
+  // both are started flags.
+  task automatic flip_in_recovery_load(int first_kind, int second_kind);
+    longint c0;
+    bit took;
+    bit bank_flipped;
+    string what;
+    bank_flipped = first_kind <= ec_top_pkg::RECOVER_CHECKER_BANK ||
+        second_kind <= ec_top_pkg::RECOVER_CHECKER_BANK;
+    what = $sformatf(
+        "%s upset in the recovery load after a %s upset",
+        recovery_name(
+            second_kind
+        ),
+        recovery_name(
+            first_kind
+        )
+    );
+    deliberate_upset_window = 1'b1;
+    env.sb.fault_allowed = 1'b1;
+    @(posedge tif.clk);
+    #1;
+    env.sb.expect_true(env.model.sw_state == ec_top_pkg::ST_IDLE && env.model.fetch_running(),
+                       $sformatf("%s: program not running", what));
+    $assertoff(0, dut);
+    flip_for_recovery(first_kind, took);
+    env.sb.expect_true(took, $sformatf("%s: the first upset did not take", what));
+    env.tick();
+    @(posedge tif.clk);
+    #1;
+    $asserton(0, dut);
+    env.tick();
+    env.sb.expect_true(
+        env.last_obs.fault === 1'b1, $sformatf(
+        "%s: fault_o %b after the first upset, hand value 1", what, env.last_obs.fault));
+    env.run_cycles(8);
+    raise_request(1'b0, 0, 1'b1, c0);
+    repeat (ec_top_pkg::DRAIN_CYCLES) env.tick();
+    @(posedge tif.clk);
+    #1;
+    env.sb.expect_true(env.model.sw_state == ec_top_pkg::ST_LOAD && env.model.fault, $sformatf(
+                       "%s: not in a load cycle with the fault latched", what));
+    $assertoff(0, dut);
+    flip_for_recovery(second_kind, took);
+    env.sb.expect_true(took, $sformatf("%s: the second upset did not take", what));
+    env.stim.prog_req = '{valid: 1'b1, bank: 1'b1, addr: 6'(FIRST_FILLER_PC), data: FILLER};
+    env.tick();
+    env.sb.expect_true(env.last_obs.fault === 1'b1, $sformatf(
+                       "%s: fault_o %b in the load cycle, hand value 1", what, env.last_obs.fault));
+    @(posedge tif.clk);
+    #1;
+    $asserton(0, dut);
+    env.tick();
+    env.sb.expect_true(
+        env.last_obs.cfg_ack === 1'b1 && env.last_obs.fault === 1'b0 &&
+                       env.last_obs.cause === 4'b0000 && env.last_obs.prog_err === bank_flipped,
+        $sformatf(
+        "%s: cycle 6: cfg_ack_o %b fault_o %b cause %b prog_err_o %b, hand value 1, 0, 0000, %b",
+        what,
+        env.last_obs.cfg_ack,
+        env.last_obs.fault,
+        env.last_obs.cause,
+        env.last_obs.prog_err,
+        bank_flipped
+        ));
+    env.sb.fault_allowed = 1'b0;
+    deliberate_upset_window = 1'b0;
+    env.stim.cfg_req.valid = 1'b0;
+    env.run_cycles(40);
+    expect_first_retire(c0, 0, $sformatf("%s: program after the recovery", what));
+    env.sb.expect_retired(1, out_a(0), 16'h0022, c0, $sformatf(
+                          "%s: program after the recovery", what));
+    expect_pin(0, 16'h0022, $sformatf("%s: output after the recovery", what));
+    env.sb.expect_true(
+        tif.fault === 1'b0 && dut.u_pipe.bank_q === 1'b0 && dut.u_shadow.bank_q === 1'b0 &&
+                       dut.u_switch_a.status_q.started === 1'b1 &&
+                       dut.u_switch_b.status_q.started === 1'b1,
+        $sformatf("%s: not running bank 0 in both machines and both copies after the load", what));
+    env.cov.sample_recovery(second_kind, ec_top_pkg::WHEN_RECOVERY_LOAD);
   endtask
 
   // --------------------------------------------------------------------------
