@@ -520,7 +520,9 @@ slots. Every other bit is covered:
   a vote each: an upset in one chain is outvoted and the chain refills
   within two edges.
 
-The counted pins are ``out_o``, ``fault_o`` and ``cfg_ack_o``;
+The campaign that measures this (method, population per unit, window,
+figures and deliberate test bugs) is on the Upset campaign page. The
+counted pins are ``out_o``, ``fault_o`` and ``cfg_ack_o``;
 ``prog_err_o`` and ``fault_cause_o`` are diagnostic. The program store
 and the forwarded input operands are shared by both machines and are not
 covered: an upset there is executed identically by both.

@@ -1,0 +1,312 @@
+==============
+Implementation
+==============
+
+echo_check is taken through the stock OpenROAD flow on ASAP7 (RVT cells,
+NLDM Liberty) at one clock of 400 MHz, timed at the slow (WC) and the fast
+(BC) corner. The flow settings are in ``flow/echo_check/config.mk``, the
+constraints in ``flow/echo_check/constraint.sdc``. Two make targets run it,
+outside CI:
+
+=========================== ===================================================
+target                      what it does
+=========================== ===================================================
+``make timing-<block>``     for every block with ``flow/<block>/config.mk``:
+                            the flow through floorplan in
+                            ``$(BUILD)/flow/<block>``, then the ten worst setup
+                            paths at WC (data pins; the reset tree is not
+                            buffered before placement); fails on negative
+                            slack or a missing report
+``make pnr``                echo_check through detailed route and the flow's
+                            final report (parasitics extracted from the
+                            routed layout); prints cells, area, utilisation,
+                            setup and hold WNS and TNS at WC and BC, routed
+                            nets and the router's DRC count; then checks the
+                            redundant flops in the flow's synthesized netlist
+                            and runs the netlist tests. Fails on a missing
+                            report or figure, negative slack, a DRC violation,
+                            an unrouted net, a merged redundant flop or a
+                            failing netlist test
+=========================== ===================================================
+
+Both read the flow's install folder from ``FLOW_HOME``. The report script
+is ``flow/tools/flow_report.py``; it runs OpenSTA (inside ``openroad``) on
+the flow's databases for the per-corner figures, since the flow's own
+reports give only the worst corner.
+
+Flow settings
+=============
+
+======================== =========================== ==========================================
+setting                  value                       why
+======================== =========================== ==========================================
+SYNTH_HDL_FRONTEND       slang                       the flow reads the SystemVerilog as lint
+                                                     and elab do
+SYNTH_ARGS               -noabc                      keeps the flow's own adder and mux mapping
+ADDER_MAP_FILE           empty                       no adder macro mapping
+CORNER / CORNERS         WC / WC BC                  optimise at the slow corner, sign off at
+                                                     both
+WC_LIB_FILES, BC_LIB...  the platform's NLDM files   both corners' Liberty
+CORE_UTILIZATION         45 %                        core sized for 45 % cell area, aspect 1
+PLACE_DENSITY            0.60                        global placement target density
+NUM_CORES                nproc                       all cores of the machine
+======================== =========================== ==========================================
+
+No array needs a macro: the two program banks (2,048 bits each) and the
+two register files (384 bits each) are flops behind ``ec_regarray``, under
+the flow's 4,096-bit memory threshold.
+
+Constraints
+===========
+
+One clock, ``clk_i``, 2,500 ps (400 MHz); ideal before clock-tree
+synthesis, propagated after. Every port has a delay except the reset,
+which has a reasoned exception.
+
+I/O budget per port class
+-------------------------
+
+Every neighbour of echo_check is registered on the same clock. The budget
+is what that neighbour leaves of the period: 40 % (1,000 ps) for its
+clock-to-output and the wiring on the way in, and the same for its setup
+and the wiring on the way out.
+
+================= =================================== ============ ====================================
+port class        ports                               constraint   what is left inside echo_check
+================= =================================== ============ ====================================
+synchronous input ``prog_req_i``, ``cfg_req_i``,      input delay  1,500 ps: ``in_i`` ends at the input
+                  ``in_i``                            1,000 ps     sample flops; ``cfg_req_i`` at the
+                                                                   two switch copies' capture;
+                                                                   ``prog_req_i`` at the write guard and
+                                                                   the 4,096 program-bank flops
+output            ``out_o``, ``fault_o``,             output delay 1,500 ps from the clock: ``out_o`` is
+                  ``fault_cause_o``, ``cfg_ack_o``,   1,000 ps     a majority of three flops,
+                  ``prog_err_o``                                   ``cfg_ack_o`` an AND of two decodes,
+                                                                   ``fault_o`` an OR of two flops and the
+                                                                   14-bit compare of the switch copies,
+                                                                   ``fault_cause_o`` and ``prog_err_o``
+                                                                   flops
+reset             ``rst_ni``                          false path   see Exceptions
+clock             ``clk_i``                           2,500 ps
+================= =================================== ============ ====================================
+
+No input reaches an output through logic. The outputs are synchronous
+to ``clk_i``: ``cfg_ack_o`` and ``fault_o`` are decodes and a compare of
+flops that step at the same edge and may glitch just after it, which the
+output budget of a registered neighbour covers.
+
+Exceptions
+----------
+
+There is one timing exception; there is no multicycle path and no
+relaxed clock.
+
+================================ ==========================================================
+exception                        reason
+================================ ==========================================================
+``set_false_path -from rst_ni``  ``rst_ni`` reaches only the asynchronous clear pins of the
+                                 flops of the two reset synchronizers (``u_rst_sync``,
+                                 ``u_ready_sync``). Its assertion is asynchronous by design;
+                                 its release is re-timed by the synchronizer chains, whose
+                                 outputs are timed as ordinary paths: the block reset by
+                                 recovery and removal checks at every other flop, the ready
+                                 flag as data to the program store's write path. No path
+                                 from the pin itself is a synchronous data path. The
+                                 assertion reaches the store's write enable through the
+                                 ready flag's clear, so a write in the cycle reset falls
+                                 may leave its one word undefined (Interfaces, Reset).
+================================ ==========================================================
+
+Timing before the fix
+=====================
+
+A layout of the design before the RTL changes below (the same
+``config.mk`` and SDC; the stock flow run directly) gave, at WC:
+
+================================= ================ ==============================
+stage                             worst setup      worst path
+                                  slack
+================================= ================ ==============================
+synthesis                         29,515 cells
+floorplan (data pins)             +676.8 ps        checker PC to output copies
+global placement                  +83.6 ps         same
+detailed placement                +64.5 ps         same
+clock tree                        +38.7 ps         same
+global route, after repair        +13.5 ps         same (451 endpoints failed
+                                                   before the flow's repair)
+detailed route                    not finished     stopped: the RTL had changed
+================================= ================ ==============================
+
+The ten worst setup paths at WC before placement all ran from the
+checker's PC to the output-port copies (``u_out.copy_q``), +676.8 ps each
+at the floorplan: the checker step, which reads port B of the store at
+the checker's PC, reads its register file, runs its ALU, compares with the
+retire slot and then fans the agree and mismatch signals out to the 384
+copy flops (through the safe request), its 384 register-file flops and
+its PC. After the clock tree the worst path of each group was: output
+copies +38.7 ps, checker register file +73.6 ps, EX zero flag into P3
++178.2 ps, checker PC +199.5 ps, fault and cause flops +202.0 ps.
+
+Fix in the RTL
+==============
+
+Two of the options weighed, each keeping the invariants (no unchecked
+value reaches a pin; a mismatching retirement moves no pin except to
+SAFE_OUT; ``fault_o`` rises no later than the first cycle a wrong value
+could show; the retirement-cycle and ack targets unchanged):
+
+* The checker's register-file write and PC step do not wait for the
+  compare (``ec_shadow``): after any mismatch the block stays faulted
+  until a clearing load or a reset, which reload both machines, so only
+  the output-port write is gated by the compare.
+* A commit stage in the output ports (``ec_out_ports``): the checked
+  write and the safe request are registered into three commit registers,
+  one per copy, so one upset in a commit register is still outvoted, and
+  the pins move one cycle later (the Interfaces page's pin timing). The
+  compare now ends at 63 commit flops and the fault flops instead of the
+  384 copies.
+
+The checker's next PC still uses its own zero flag: after the two changes
+the PC is no longer on the worst path. With them, ``make timing-echo_check``
+gave, before placement, at WC (data pins):
+
+============================== ============ =========== =============== ==========================
+RTL                            cells        area um2    worst slack     worst endpoint
+============================== ============ =========== =============== ==========================
+before the fix (layout above)  29,515       4,359.3     +676.8 ps       ``u_out.copy_q``
+with the fix, as laid out      30,472       4,459.6     +845.8 ps       ``u_out.commit_q`` (safe)
+below
+as landed (recovery-load       30,753       4,482.9     +799.0 ps       ``u_fault.fault_cause_o``
+compare added)
+============================== ============ =========== =============== ==========================
+
+The ten worst setup paths at WC before placement, on the RTL as landed:
+
+========= ========== ==================================================== ==========================
+slack ps  arrival ps startpoint                                           endpoint
+========= ========== ==================================================== ==========================
+799.0     1667.0     checker PC (``u_shadow.imem_addr_o[5]``)             ``u_fault.fault_cause_o[2]``
+801.7     1664.0     checker PC                                           ``u_fault.fault_cause_o[1]``
+801.7     1664.0     checker PC                                           ``u_fault.fault_cause_o[3]``
+804.6     1661.0     checker PC                                           ``u_fault.fault_cause_o[0]``
+810.3     1651.0     checker PC                                           ``u_out.commit_q[20]`` (safe)
+810.3     1651.0     checker PC                                           ``u_out.commit_q[41]`` (safe)
+810.3     1651.0     checker PC                                           ``u_out.commit_q[62]`` (safe)
+810.7     1654.0     checker PC                                           ``u_out.commit_q[19]`` (we)
+810.7     1654.0     checker PC                                           ``u_out.commit_q[40]`` (we)
+810.7     1654.0     checker PC                                           ``u_out.commit_q[61]`` (we)
+========= ========== ==================================================== ==========================
+
+(The flow names a register that drives a port after the port: the PCs
+appear as ``imem_addr_o``.) The compare now ends at the fault cause
+register and the commit registers' safe and write bits; the EX path
+(store read at pc, bypass, ALU, zero detect into P3) follows.
+
+Layout (make pnr)
+=================
+
+``make pnr`` was run twice, each time on a copy of the working tree
+outside the repository:
+
+============================ ===================================================
+run                          outcome
+============================ ===================================================
+attempt 1: RTL with the fix  stopped during the first iteration of detailed
+above, before the recovery-  route, to free memory for attempt 2 (two detailed
+load compare                 routes do not fit the machine's memory)
+attempt 2: RTL as landed     in detailed route when this page was written; the
+                             routed figures (extracted parasitics, both
+                             corners, routed nets, DRC count) are not in this
+                             page
+============================ ===================================================
+
+Worst setup slack at WC from the flow's stage reports (all checks; the
+reset tree is buffered from placement on):
+
+================================= ============ ============ ===================================
+stage                             attempt 1    attempt 2    worst path (attempt 2)
+================================= ============ ============ ===================================
+global placement                  +163.1 ps    +99.4 ps
+detailed placement                +168.1 ps    +89.8 ps     checker PC to checker PC (next PC
+                                                            from the checker's own zero flag)
+clock tree                        +152.6 ps    +65.7 ps     checker PC to ``u_out.commit_q``
+                                                            (safe)
+global route, after repair        +78.5 ps     +42.4 ps     same
+detailed route                    not reached  running      first router pass ended with 19,729
+                                                            violations open; the later passes
+                                                            had not finished
+================================= ============ ============ ===================================
+
+Attempt 2 after global route, OpenSTA on the flow's database with
+global-route parasitics (the same commands ``make pnr`` runs on the
+routed database with extracted ones): WC setup +42.4 ps, WC hold
++66.1 ps, BC setup +1,115.7 ps, BC hold +29.0 ps, TNS 0 at both corners;
+hold after the clock tree +22.5 ps. Against the layout before the fix
+(+13.5 ps after global route) both attempts gained, but the margin of the
+landed RTL is thin: should the routed layout miss, the next fix is the
+option not taken so far, the checker's next PC from the retire slot's
+zero flag (equal to its own whenever they agree, and compared anyway),
+which takes the ALU off the PC path, with the commit path's safe bit
+(from the compare) after it.
+
+Redundancy in the flow's netlist
+================================
+
+``make pnr`` counts, in the flow's synthesized netlist, the flops of every
+redundant register, with the counts ``make elab`` checks in a generic
+synthesis. On the netlist of ``make timing-echo_check`` for the RTL as
+landed, and on the synthesized netlist of attempt 2 (the same 30,753
+cells), all survive:
+
+=========================== ========= ===================================
+register                    flops     flow instance names
+=========================== ========= ===================================
+output port copies          384       ``u_out.copy_q``
+output commit registers     63        ``u_out.commit_q``
+reset synchronizer chains   6         ``u_rst_sync.*``
+ready synchronizer chains   6         ``u_ready_sync.*``
+fault flops A and B         1 + 1     ``u_fault.fault_a_q``, ``fault_b_q``
+switch copies A and B       14 + 14   ``u_switch_a.*``, ``u_switch_b.*``
+pipeline pc, checker PC     6 + 6     ``u_pipe``/``u_shadow.imem_addr_o``
+pipeline and checker bank   1 + 1     ``u_pipe``/``u_shadow.imem_bank_o``
+pipeline, checker files     384 + 384 ``u_pipe``/``u_shadow.u_rf.mem_q``
+=========================== ========= ===================================
+
+Netlist tests
+=============
+
+Both run on the flow's synthesized netlist (``1_2_yosys.v``) under
+``make pnr`` (target ``netlist-echo_check``, files in
+``tests/echo_check/netlist/``):
+
+* Replay. The top bench's random run on seed 3 (20,000 cycles with resets
+  in operation, switches timed to branches, reloads of the inactive
+  bank) is run with a pin recorder bound into the bench; the run must
+  print ``TEST PASSED`` (its scoreboard checks its device against the
+  bench's reference model). The bench's device has the bench's own
+  SAFE_OUT, while the flow synthesizes the default configuration, so the
+  recorder runs a second RTL instance with the default configuration on
+  the same input pins and writes its outputs. The netlist, flattened by
+  Yosys with the cell functions of the Liberty files, is driven with the
+  same inputs in Verilator and every output is compared with that
+  instance in every cycle after the first edge in reset. The expected
+  values are therefore the RTL's on the bench's stimulus, not the
+  model's own predictions: the test shows the netlist equal to the RTL
+  on that stimulus.
+* From unknown values. Icarus with the platform's cell models: every
+  input and flop starts unknown; reset is asserted between edges; in
+  every cycle from then on ``out_o``, ``fault_o``, ``fault_cause_o``,
+  ``cfg_ack_o`` and ``prog_err_o`` must be known, through the release, a
+  load of bank 0, a switch and a loop whose OUT0 values (6, 7, 8, ...)
+  are worked out by hand from the program.
+
+On the netlist of ``make timing-echo_check`` for the RTL as landed
+(``make netlist-echo_check``, the same steps ``make pnr`` runs): the
+recorded run passed its 173,355 checks; the replay compared 100,195 pin
+values over 20,040 cycles (11 in reset) with no difference; from unknown
+values, 196 cycles were checked with no unknown output and OUT0 took the
+17 values 6 to 22. Both tests fail when they should: a replay against a
+record with one flipped ``out_o`` bit reports that cycle, and the run from
+unknown values with the reset never asserted reports unknown outputs.
+The same figures came from the synthesized netlist of attempt 2
+(``netlist-echo_check`` run in its folder ahead of the router).

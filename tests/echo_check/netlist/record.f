@@ -1,0 +1,2 @@
+tests/echo_check/netlist/ec_pin_recorder.sv
+tests/echo_check/netlist/ec_pin_recorder_bind.sv
