@@ -104,7 +104,7 @@ that measured it.
 | cycles to the n-th retirement | exactly n + fill latency (3) + 4 per taken branch | exact on every retirement: 112,034 retirements over the 8 random top-level runs (`make test`, bench echo_check_top), and every retirement of the 10 ec_pipe runs (`make test`, bench ec_pipe) |
 | cfg_ack_o after cfg_req_i | within 6 cycles | worst 6 cycles over 1,583 switches in the 8 random top-level runs (`make test`, bench echo_check_top) and over every switch of the ec_switch_ctrl unit bench (`make test`) |
 | single-bit upsets masked or flagged | at least 99% of 2,000, misses printed | 2,000 of 2,000 (100.00%), 0 misses, 30 of the masked latent; a focused run of 1,800 upsets on the rarely drawn windows (bank selects in a switch, switch copies, fault flops) has no miss (`make test`, bench echo_check_upset) |
-| clock | 400 MHz on ASAP7, slow and fast corners, routed, no DRC, no negative setup or hold slack | PNR_ROW |
+| clock | 400 MHz on ASAP7, slow and fast corners, routed, no DRC, no negative setup or hold slack | not yet shown: the layout of the landed RTL after global route has worst setup +42.4 ps at WC, hold +66.1 ps at WC and +29.0 ps at BC, setup +1,115.7 ps at BC, TNS 0 (`make pnr`, figures of its global-route stage); its detailed route had not finished (known issues) |
 
 ### What works now
 
@@ -133,7 +133,12 @@ that measured it.
   specification does not exclude, injected through VPI with no hook in
   the RTL, each classed against the upset-free run (specification, Upset
   campaign).
-- `make coverage`: COV_ROW
+- `make coverage`: 80 runs (55 unit-bench, 25 top-level), all pass;
+  lines 217 of 217 (100.0%) and branches 719 of 719 (100.0%) of
+  rtl/echo_check by lcov, every file at 100% (ec_pkg has nothing to count);
+  86 of 86 covergroup bins hit. Exclusions (tests/echo_check/coverage.vlt,
+  each with its reason): the assertion-only `ifndef SYNTHESIS` sections and
+  the switch controller's unreachable default arm.
 - `make formal`: 12 echo_check runs pass (k-induction, smtbmc with
   bitwuzla, with arbitrary program contents, inputs, fetch-stop patterns,
   loads and program writes within the store's rules):
@@ -170,9 +175,9 @@ write-one-to-clear status and an interrupt. Specification:
 
 | target | required | measured |
 |---|---|---|
-| legal transitions counted | every one, when each A/B state lasts at least N x P + 2 clocks; zero missed or extra over the random runs | QEI_COUNT |
-| glitches | none shorter than N x P clocks counted | QEI_GLITCH |
-| position, captures and velocity | equal to the model in every cycle they are read | QEI_READS |
+| legal transitions counted | every one, when each A/B state lasts at least N x P + 2 clocks; zero missed or extra over the random runs | 0 missed and 0 extra over 85,854 transitions in the 7 random and target runs (`make test`, bench qei_top) |
+| glitches | none shorter than N x P clocks counted | 0 of 3,933 glitches counted (`make test`, bench qei_top); the filter alone passed 0 of 18,809 short pulses and missed 0 of 29,992 long levels (`make test`, bench qei_filter) |
+| position, captures and velocity | equal to the model in every cycle they are read | 3,701,689 of 3,701,689 reads equal (`make test`, bench qei_top) |
 | clock | 400 MHz on ASAP7 | before placement only: worst setup slack +824.5 ps at WC (`make timing-qei`); the block's layout is not run |
 
 ## pwm
@@ -189,17 +194,34 @@ force and ADC start-of-conversion events. Specification:
 
 | target | required | measured |
 |---|---|---|
-| duty and dead time | exact to one clock against the model in every cycle | PWM_DUTY |
-| trip, synchronized path | outputs off in at most 3 clocks | PWM_TRIP |
-| trip, asynchronous path | outputs off with no clock edge | PWM_ASYNC |
-| shoot-through | high and low side never on together, by assertion in every cycle of every test and by proof | PWM_SHOOT |
-| clock | 400 MHz on ASAP7 | before placement only: PWM_TIMING (`make timing-pwm`); the block's layout is not run |
+| duty and dead time | exact to one clock against the model in every cycle | pins equal to the model in all 1,403,582 cycles of the 8 top-level runs (`make test`, bench pwm_top); time base, dead band and interlock equal to their models in every cycle of their unit benches (`make test`) |
+| trip, synchronized path | outputs off in at most 3 clocks | worst 3 clocks beyond the trip filter's own length over 79 measured trips (`make test`, bench pwm_top) |
+| trip, asynchronous path | outputs off with no clock edge | 4 of 4 with the clock stopped (`make test`, bench pwm_top) |
+| shoot-through | high and low side never on together, by assertion in every cycle of every test and by proof | 0 cycles with both sides on, and 0 with a side on within the minimum dead time, in every run (`make test`); proved by k-induction for any register contents and inputs, for the interlock alone and for the whole block at the default and the widest CFG (`make formal`, the pwm_*_prove runs) |
+| clock | 400 MHz on ASAP7 | before placement only: worst setup slack +759.1 ps at WC (`make timing-pwm`); the block's layout is not run |
 
 ## Known issues
 
 | item | reason |
 |---|---|
-KNOWN_ROWS
+| `make pnr` has no routed result yet | the layout of the landed RTL was still in detailed route (its first pass ended with 19,729 violations open); an earlier attempt on the RTL before the last compare fix was stopped in detailed route to free memory; best figure: +42.4 ps worst setup at WC after global route; if routing misses, the next fix is the checker's next PC from the retire slot's zero flag |
+| The watchdog, brake driver and sensor link companion blocks are not built | not yet developed; qei and pwm are the first two |
+| qei and pwm have no layout | only synthesis and timing before placement have been run (`make timing-qei`, `make timing-pwm`); their layouts come with their releases |
+| Verilator 5.052's `randomize()` with `dist` constraints depends on `+verilator+seed` as well as the object's seed | the same build and run line reproduce, but a random top-level run's stimulus can shift when the RTL changes (seed 3 of the top bench went from 6,348 to 6,203 retirements with the commit stage) |
+| Concurrent assertions see reset only at clock edges | benches hold every reset across at least one edge; a reset pulse between two edges is exercised only in the ec_rst_sync, ec_out_ports and pwm_interlock benches; `cmn_rst_sync`'s release assertion would misread such a pulse |
+| Verilator ignores the scope of `$assertoff` | the top bench's deliberate upsets turn all assertions off for the one edge after each flip |
+| The ec_pipe bench never has a load meet a taken branch in BR | the switch's drain guarantees BR is empty at a load, so the load-over-redirect priority is not exercised |
+| Upsets while a fault is latched, during reset and its release, and in a run with a reset in operation are not drawn by the campaign | its upset-free workloads never fault and have no reset in operation; the recovery-load cases are covered by the top bench's directed upsets instead; the campaign's simulation is two-state |
+| Two deliberate test bugs go unseen by the upset campaign: the checker's zero-flag compare removed, and `cfg_ack_o` taken from one switch copy | by design a single upset is caught by another compare first (the taken-flag compare one cycle later; the live switch-copy compare on `fault_o`); the unit benches catch both |
+| Behaviour after a switch-copy upset, `ec_rst_sync`, and the two machines together with the control are not proved | the proofs cover the machines without upsets and the control units with the checker's verdict free; two planted bugs that only matter when the switch copies differ are caught only by `ec_top_compare` |
+| `fault_o` and `cfg_ack_o` are compares of flops that change at the same edge | they may glitch for tens of picoseconds after an edge with no upset; both are synchronous outputs, timed against the next edge (specification, Interfaces) |
+| A program write in the cycle reset asserts may leave its word undefined | the arrays have no reset and the ready flag that gates writes is cleared asynchronously; the host reloads after reset |
+| Coverage exclusions are line ranges | an RTL edit that moves an assertion section or a default arm makes `make coverage` fail until `tests/echo_check/coverage.vlt` is updated; line coverage counts procedural code only |
+| qei's missed/extra-count figure is taken on the target stretches only | free stretches (loads, index resets, reconfiguration) are judged by the model comparison alone; pin edges are applied only just after a clock edge, so metastability is not simulated; one non-default CFG is run at top level |
+| pwm's top bench runs the default CFG only; `CFG.trip_lock` defaults to 0 | the widest CFG is proved but not simulated; with the default CFG software can disable every trip input (the board's CFG sets the floor); the asynchronous trip path is checked for logic, its pin-to-pin delay only in one hand run of the flow (92 ps) |
+| pwm's proof scripts and top bench repeat `rtl/pwm/pwm.f`'s file list | a new RTL file must be added in four places |
+| The replay netlist test compares the flow's netlist with the RTL in the default configuration, not with the bench's model | the flow synthesizes the default `CFG`, whose SAFE_OUT differs from the one the top bench uses, so its expected pins are recorded from an RTL run |
+| The store guard takes copy B's pending bank while B is pending | an upset of that captured bank can leave the real pending bank writable for one cycle, in which `fault_o` rises from the switch-copy compare |
 
 ## Tools
 
