@@ -214,10 +214,9 @@ run                          outcome
 attempt 1: RTL with the fix  stopped during the first iteration of detailed
 above, before the recovery-  route, to free memory for attempt 2 (two detailed
 load compare                 routes do not fit the machine's memory)
-attempt 2: RTL as landed     in detailed route when this page was written; the
-                             routed figures (extracted parasitics, both
-                             corners, routed nets, DRC count) are not in this
-                             page
+attempt 2: RTL as landed     routed: every net routed, no router DRC
+                             violation, no negative setup or hold slack at WC
+                             and BC (``make pnr`` passed)
 ============================ ===================================================
 
 Worst setup slack at WC from the flow's stage reports (all checks; the
@@ -232,22 +231,31 @@ detailed placement                +168.1 ps    +89.8 ps     checker PC to checke
 clock tree                        +152.6 ps    +65.7 ps     checker PC to ``u_out.commit_q``
                                                             (safe)
 global route, after repair        +78.5 ps     +42.4 ps     same
-detailed route                    not reached  running      first router pass ended with 19,729
-                                                            violations open; the later passes
-                                                            had not finished
+detailed route                    not reached  routed       router violations 19,729, 5,186,
+                                                            4,854, 74 and 0 after its passes
 ================================= ============ ============ ===================================
 
-Attempt 2 after global route, OpenSTA on the flow's database with
-global-route parasitics (the same commands ``make pnr`` runs on the
-routed database with extracted ones): WC setup +42.4 ps, WC hold
-+66.1 ps, BC setup +1,115.7 ps, BC hold +29.0 ps, TNS 0 at both corners;
-hold after the clock tree +22.5 ps. Against the layout before the fix
-(+13.5 ps after global route) both attempts gained, but the margin of the
-landed RTL is thin: should the routed layout miss, the next fix is the
-option not taken so far, the checker's next PC from the retire slot's
-zero flag (equal to its own whenever they agree, and compared anyway),
-which takes the ALU off the PC path, with the commit path's safe bit
-(from the compare) after it.
+The routed layout of the RTL as landed, from ``make pnr`` (OpenSTA on the
+final database with extracted parasitics, per corner):
+
+================================= ===========================================
+figure                            value
+================================= ===========================================
+cells                             31,698
+cell area                         4,640.2 um2
+utilisation                       46.7 %
+WC setup                          worst slack +43.3 ps, WNS 0, TNS 0
+WC hold                           worst slack +63.0 ps, WNS 0, TNS 0
+BC setup                          worst slack +1,104.6 ps, WNS 0, TNS 0
+BC hold                           worst slack +26.6 ps, WNS 0, TNS 0
+routed nets                       30,308, none unrouted
+detailed router DRC violations    0
+================================= ===========================================
+
+The margin at WC is thin (43 ps of 2,500). Should a later change miss,
+the next fix is the option not taken so far: the checker's next PC from
+the retire slot's zero flag (equal to its own whenever they agree, and
+compared anyway), which takes the ALU off the PC path.
 
 Redundancy in the flow's netlist
 ================================

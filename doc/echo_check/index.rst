@@ -10,6 +10,7 @@ instruction and compares it before any result may reach a pin.
 ================ ===========================================================
 item             figure
 ================ ===========================================================
+version          1.0
 clock            one, 400 MHz on ASAP7
 reset            ``rst_ni``, active low, asserted asynchronously, released
                  through a two-flop synchronizer

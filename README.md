@@ -75,6 +75,10 @@ the tools, runs the test command with `make -k` and ends with one
 
 ## echo_check
 
+Version 1.0: every feature of the specification is built, and the
+requirement's targets, `make pnr`, coverage, the proofs and the mutants
+pass (figures below).
+
 ### Ports
 
 | port | dir | type | meaning |
@@ -104,7 +108,7 @@ that measured it.
 | cycles to the n-th retirement | exactly n + fill latency (3) + 4 per taken branch | exact on every retirement: 112,034 retirements over the 8 random top-level runs (`make test`, bench echo_check_top), and every retirement of the 10 ec_pipe runs (`make test`, bench ec_pipe) |
 | cfg_ack_o after cfg_req_i | within 6 cycles | worst 6 cycles over 1,583 switches in the 8 random top-level runs (`make test`, bench echo_check_top) and over every switch of the ec_switch_ctrl unit bench (`make test`) |
 | single-bit upsets masked or flagged | at least 99% of 2,000, misses printed | 2,000 of 2,000 (100.00%), 0 misses, 30 of the masked latent; a focused run of 1,800 upsets on the rarely drawn windows (bank selects in a switch, switch copies, fault flops) has no miss (`make test`, bench echo_check_upset) |
-| clock | 400 MHz on ASAP7, slow and fast corners, routed, no DRC, no negative setup or hold slack | not yet shown: the layout of the landed RTL after global route has worst setup +42.4 ps at WC, hold +66.1 ps at WC and +29.0 ps at BC, setup +1,115.7 ps at BC, TNS 0 (`make pnr`, figures of its global-route stage); its detailed route had not finished (known issues) |
+| clock | 400 MHz on ASAP7, slow and fast corners, routed, no DRC, no negative setup or hold slack | met on the landed RTL: every one of 30,308 nets routed, 0 router DRC violations, worst setup slack +43.3 ps at WC and +1,104.6 ps at BC, worst hold slack +63.0 ps at WC and +26.6 ps at BC, TNS 0; 31,698 cells, 4,640.2 um2, 46.7% utilisation (`make pnr`); the flow's netlist keeps every redundant flop and passes the replay and start-from-unknown tests (`make pnr`) |
 
 ### What works now
 
@@ -204,7 +208,7 @@ force and ADC start-of-conversion events. Specification:
 
 | item | reason |
 |---|---|
-| `make pnr` has no routed result yet | the layout of the landed RTL was still in detailed route (its first pass ended with 19,729 violations open); an earlier attempt on the RTL before the last compare fix was stopped in detailed route to free memory; best figure: +42.4 ps worst setup at WC after global route; if routing misses, the next fix is the checker's next PC from the retire slot's zero flag |
+| The 400 MHz margin at WC is thin | +43.3 ps of 2,500 ps after routing (`make pnr`); should a change miss, the next fix is the checker's next PC from the retire slot's zero flag (specification, Implementation) |
 | The watchdog, brake driver and sensor link companion blocks are not built | not yet developed; qei and pwm are the first two |
 | qei and pwm have no layout | only synthesis and timing before placement have been run (`make timing-qei`, `make timing-pwm`); their layouts come with their releases |
 | Verilator 5.052's `randomize()` with `dist` constraints depends on `+verilator+seed` as well as the object's seed | the same build and run line reproduce, but a random top-level run's stimulus can shift when the RTL changes (seed 3 of the top bench went from 6,348 to 6,203 retirements with the commit stage) |
