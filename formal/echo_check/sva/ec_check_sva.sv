@@ -145,7 +145,8 @@ module ec_check_sva (
       .events_i         (count_events),
       .checked_cycles_o (checked_cycles),
       .disabled_cycles_o(disabled_cycles),
-      .event_counts_o   (counts)
+      .event_counts_o   (counts),
+      .reset_seen_o     ()
   );
 
   final begin

@@ -21,18 +21,10 @@ module ec_guard_sva (
 
   // Set by a bench, through a hierarchical reference, while it forces an
   // upset into the store; nothing in the design writes it.
-  bit   upset_expected = 1'b0;
+  bit                        upset_expected = 1'b0;
 
-  // A reset has been applied: before the first one the design's flops and
-  // this module's own registers hold unrelated random values.
-  /* verilator lint_off PROCASSINIT */
-  logic reset_seen_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reset_seen_q <= 1'b1;
-    end
-  end
+  // A reset has been applied (from the shared counter module below).
+  logic                      reset_seen_q;
 
   // A bank is protected when either machine runs it (once started) or a
   // pending switch will activate it.
@@ -111,7 +103,8 @@ module ec_guard_sva (
       .events_i         (count_events),
       .checked_cycles_o (checked_cycles),
       .disabled_cycles_o(disabled_cycles),
-      .event_counts_o   (counts)
+      .event_counts_o   (counts),
+      .reset_seen_o     (reset_seen_q)
   );
 
   final begin

@@ -19,18 +19,10 @@ module ec_out_sva (
   // Set by a bench, through a hierarchical reference, while more than one
   // copy may hold an upset; nothing in the design writes it. A single upset
   // in one copy is masked and leaves every property below true.
-  bit   upset_expected = 1'b0;
+  bit                                    upset_expected = 1'b0;
 
-  // A reset has been applied: before the first one the design's flops and
-  // this module's own registers hold unrelated random values.
-  /* verilator lint_off PROCASSINIT */
-  logic reset_seen_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reset_seen_q <= 1'b1;
-    end
-  end
+  // A reset has been applied (from the shared counter module below).
+  logic                                  reset_seen_q;
 
   // The request presented in the cycle before, as the commit registers
   // hold it (SAFE_OUT out of reset).
@@ -125,7 +117,8 @@ module ec_out_sva (
       .events_i         (count_events),
       .checked_cycles_o (checked_cycles),
       .disabled_cycles_o(disabled_cycles),
-      .event_counts_o   (counts)
+      .event_counts_o   (counts),
+      .reset_seen_o     (reset_seen_q)
   );
 
   final begin

@@ -332,7 +332,8 @@ module ec_pipe_sva (
       .events_i         (count_events),
       .checked_cycles_o (checked_cycles),
       .disabled_cycles_o(),
-      .event_counts_o   (counts)
+      .event_counts_o   (counts),
+      .reset_seen_o     ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

@@ -1,6 +1,7 @@
 // Evaluation counts of a concurrent assertion module: the cycles checked, the
 // cycles stood down for an expected upset, and the checked cycles in which
-// each of its antecedents held, so a reader can see the checks were not vacuous.
+// each of its antecedents held, so a reader can see the checks were not
+// vacuous; also the flag that a first reset has been applied.
 module ec_sva_count #(
     parameter int unsigned NUM_EVENTS = 1
 ) (
@@ -10,7 +11,8 @@ module ec_sva_count #(
     input  logic        [NUM_EVENTS-1:0] events_i,
     output int unsigned                  checked_cycles_o,
     output int unsigned                  disabled_cycles_o,
-    output int unsigned                  event_counts_o   [NUM_EVENTS]
+    output int unsigned                  event_counts_o   [NUM_EVENTS],
+    output logic                         reset_seen_o
 );
 
   // Simulation-only counters start from zero at time zero.
@@ -35,6 +37,17 @@ module ec_sva_count #(
     end
   end
 
+  // A reset has been applied: before the first one the design's flops and
+  // the assertion modules' own registers hold unrelated random values.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (counting_q && !upset_expected_i) begin
       checked_cycles <= checked_cycles + 1;
@@ -48,5 +61,6 @@ module ec_sva_count #(
   assign checked_cycles_o  = checked_cycles;
   assign disabled_cycles_o = disabled_cycles;
   assign event_counts_o    = event_counts;
+  assign reset_seen_o      = reset_seen_q;
 
 endmodule

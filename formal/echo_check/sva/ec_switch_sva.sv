@@ -25,16 +25,8 @@ module ec_switch_sva (
   // writes it.
   bit   upset_expected = 1'b0;
 
-  // A reset has been applied: before the first one the design's flops and
-  // this module's own registers hold unrelated random values.
-  /* verilator lint_off PROCASSINIT */
-  logic reset_seen_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reset_seen_q <= 1'b1;
-    end
-  end
+  // A reset has been applied (from the shared counter module below).
+  logic reset_seen_q;
 
   // Cycle 0 of a switch: valid sampled high while neither pending nor
   // acknowledging (the controller is idle).
@@ -147,7 +139,8 @@ module ec_switch_sva (
       .events_i         (count_events),
       .checked_cycles_o (checked_cycles),
       .disabled_cycles_o(disabled_cycles),
-      .event_counts_o   (counts)
+      .event_counts_o   (counts),
+      .reset_seen_o     (reset_seen_q)
   );
 
   final begin

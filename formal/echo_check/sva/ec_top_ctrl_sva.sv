@@ -37,18 +37,10 @@ module ec_top_ctrl_sva (
   // upset into a switch copy, a fault flop or an output copy and until a
   // reset; nothing in the design writes it. Upsets in either machine's data
   // path leave every property below true.
-  bit   upset_expected = 1'b0;
+  bit               upset_expected = 1'b0;
 
-  // A reset has been applied: before the first one the design's flops and
-  // this module's own registers hold unrelated random values.
-  /* verilator lint_off PROCASSINIT */
-  logic reset_seen_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reset_seen_q <= 1'b1;
-    end
-  end
+  // A reset has been applied (from the shared counter module below).
+  logic             reset_seen_q;
 
   logic             any_mismatch;
   logic             clear_load;
@@ -253,7 +245,8 @@ module ec_top_ctrl_sva (
       .events_i         (always_events),
       .checked_cycles_o (always_cycles),
       .disabled_cycles_o(always_unused),
-      .event_counts_o   (always_counts)
+      .event_counts_o   (always_counts),
+      .reset_seen_o     ()
   );
 
   ec_sva_count #(
@@ -265,7 +258,8 @@ module ec_top_ctrl_sva (
       .events_i         (count_events),
       .checked_cycles_o (checked_cycles),
       .disabled_cycles_o(disabled_cycles),
-      .event_counts_o   (counts)
+      .event_counts_o   (counts),
+      .reset_seen_o     (reset_seen_q)
   );
 
   final begin
