@@ -2,11 +2,13 @@
 # with flow/<block>/config.mk. FLOW_HOME is the flow's install folder.
 #   make timing-<block>  synthesis and floorplan, ten worst setup paths at WC
 #   make pnr             echo_check through detailed route, figures and checks
+#   make pnr-<block>     a companion block through detailed route, its figures
 FLOW_BLOCKS := $(patsubst flow/%/config.mk,%,$(wildcard flow/*/config.mk))
+PNR_BLOCKS := $(filter-out echo_check,$(FLOW_BLOCKS))
 FLOW_REPORT := python3 flow/tools/flow_report.py
 NETLIST_DIR := tests/echo_check/netlist
 
-.PHONY: pnr $(addprefix timing-,$(FLOW_BLOCKS)) netlist-echo_check
+.PHONY: pnr $(addprefix timing-,$(FLOW_BLOCKS)) $(addprefix pnr-,$(PNR_BLOCKS)) netlist-echo_check
 
 flow_work = $(abspath $(BUILD))/flow/$(1)
 # One call of the stock flow's makefile for a block, in its own work folder.
@@ -31,16 +33,26 @@ $(addprefix timing-,$(FLOW_BLOCKS)): timing-%:
 	@$(FLOW_REPORT) paths $(call flow_args,$*) --stage 2_floorplan --count 10 \
 	  --out $(call flow_work,$*)/timing_paths.rpt
 
+# The flow through detailed route and its final report (extraction and
+# sign-off timing) for one block, then its figures.
+flow_route = $(call orfs,$(1)) route "$(call orfs_var,$(1),LOG_DIR)/6_report.log" \
+  "$(call orfs_var,$(1),RESULTS_DIR)/6_final.sdc" \
+  > $(call flow_work,$(1))/flow_pnr.log 2>&1 || \
+  { tail -n 30 $(call flow_work,$(1))/flow_pnr.log; echo "FAIL pnr-$(1): flow stopped"; exit 1; }
+
+$(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
+	@$(flow_check_home)
+	@mkdir -p $(call flow_work,$*)
+	@$(call flow_route,$*)
+	@$(FLOW_REPORT) pnr $(call flow_args,$*) --out $(call flow_work,$*)/pnr.rpt
+
 # echo_check through detailed route and the flow's final report (extraction
 # and sign-off timing); then the figures, the redundancy of the flow's
 # netlist and the netlist tests.
 pnr:
 	@$(flow_check_home)
 	@mkdir -p $(call flow_work,echo_check)
-	@$(call orfs,echo_check) route "$(call orfs_var,echo_check,LOG_DIR)/6_report.log" \
-	  "$(call orfs_var,echo_check,RESULTS_DIR)/6_final.sdc" \
-	  > $(call flow_work,echo_check)/flow_pnr.log 2>&1 || \
-	  { tail -n 30 $(call flow_work,echo_check)/flow_pnr.log; echo "FAIL pnr: flow stopped"; exit 1; }
+	@$(call flow_route,echo_check)
 	@$(FLOW_REPORT) pnr $(call flow_args,echo_check) --out $(call flow_work,echo_check)/pnr.rpt
 	@$(FLOW_REPORT) redundancy --netlist "$(call orfs_var,echo_check,RESULTS_DIR)/1_2_yosys.v"
 	@$(MAKE) --no-print-directory netlist-echo_check \
