@@ -23,13 +23,15 @@ export CCACHE_BASEDIR ?= $(CURDIR)
 # Every bench folder holds tb.f: its sources (RTL files it needs first) and
 # --top-module. tests/<block>/unit/<unit>/ is bench <unit>;
 # tests/<block>/top/ and tests/<block>/upset/ are <block>_top and
-# <block>_upset. Its run list is tests/cases/<bench>.runs, one run a line.
-BENCH_DIRS := $(patsubst %/tb.f,%,$(sort $(wildcard tests/*/unit/*/tb.f tests/*/top/tb.f tests/*/upset/tb.f)))
-bench_name = $(if $(filter top upset,$(notdir $(1))),$(word 2,$(subst /, ,$(1)))_$(notdir $(1)),$(notdir $(1)))
+# <block>_upset; tests/<block>/top_<name>/ is bench <block>_top_<name>, the
+# top bench built with another CFG. Its run list is
+# tests/cases/<bench>.runs, one run a line.
+BENCH_DIRS := $(patsubst %/tb.f,%,$(sort $(wildcard tests/*/unit/*/tb.f tests/*/top/tb.f tests/*/top_*/tb.f tests/*/upset/tb.f)))
+bench_name = $(if $(filter top top_% upset,$(notdir $(1))),$(word 2,$(subst /, ,$(1)))_$(notdir $(1)),$(notdir $(1)))
 $(foreach d,$(BENCH_DIRS),$(eval BENCH_DIR_$(call bench_name,$(d)) := $(d)))
 ALL_BENCHES := $(foreach d,$(BENCH_DIRS),$(call bench_name,$(d)))
 # The long top-level and upset benches start first.
-BENCHES := $(filter %_top %_upset,$(ALL_BENCHES)) $(filter-out %_top %_upset,$(ALL_BENCHES))
+BENCHES := $(filter %_top %_top_% %_upset,$(ALL_BENCHES)) $(filter-out %_top %_top_% %_upset,$(ALL_BENCHES))
 
 # Random initial state and assertions in every test build.
 SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
