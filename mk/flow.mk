@@ -3,6 +3,7 @@
 #   make timing-<block>  synthesis and floorplan, ten worst setup paths at WC
 #   make pnr             echo_check through detailed route, figures and checks
 #   make pnr-<block>     a companion block through detailed route, its figures
+#                        (pwm also: the asynchronous trip gate's routed delay)
 FLOW_BLOCKS := $(patsubst flow/%/config.mk,%,$(wildcard flow/*/config.mk))
 PNR_BLOCKS := $(filter-out echo_check,$(FLOW_BLOCKS))
 FLOW_REPORT := python3 flow/tools/flow_report.py
@@ -40,11 +41,17 @@ flow_route = $(call orfs,$(1)) route "$(call orfs_var,$(1),LOG_DIR)/6_report.log
   > $(call flow_work,$(1))/flow_pnr.log 2>&1 || \
   { tail -n 30 $(call flow_work,$(1))/flow_pnr.log; echo "FAIL pnr-$(1): flow stopped"; exit 1; }
 
+# A block's own layout figures after the common ones (pnr_extra_<block>):
+# pwm's asynchronous trip gate, trip pins to PWM pins with no clock, routed
+# delay at WC and BC against the SDC's bound.
+pnr_extra_pwm = $(FLOW_REPORT) trip $(call flow_args,pwm) --out $(call flow_work,pwm)/trip_path.rpt
+
 $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
 	@$(flow_check_home)
 	@mkdir -p $(call flow_work,$*)
 	@$(call flow_route,$*)
 	@$(FLOW_REPORT) pnr $(call flow_args,$*) --out $(call flow_work,$*)/pnr.rpt
+	@$(if $(pnr_extra_$*),$(pnr_extra_$*),true)
 
 # echo_check through detailed route and the flow's final report (extraction
 # and sign-off timing); then the figures, the redundancy of the flow's

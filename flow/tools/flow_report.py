@@ -9,6 +9,10 @@ pnr         cells, area, utilisation, setup and hold WNS/TNS at WC and BC
             fails on a missing report, an unparsed figure, negative slack,
             a DRC violation or an unrouted net.
 redundancy  the redundant flops of echo_check counted in the flow's netlist.
+trip        pwm's asynchronous trip gate: the routed delay from the trip_i pins
+            to the pwm_hi_o and pwm_lo_o pins (no clock) at WC and BC, against
+            the bound the SDC gives it; fails when a corner exceeds the bound,
+            a PWM pin has no path from a trip pin, or the bound cannot be read.
 A missing file or figure is a failure, never a zero.
 """
 import argparse
@@ -189,6 +193,88 @@ def cmd_pnr(args):
     print("PASS pnr: routed, no DRC violation, no negative setup or hold slack at WC and BC")
 
 
+# The trip gate's SDC bound: a set_max_delay from the trip pins to the PWM
+# pins. Those pins also carry a clock-relative output delay, which STA
+# subtracts from the maximum delay, so the pin-to-pin bound is the two's
+# difference (the SDC writes it so).
+TRIP_FROM = "trip_i*"
+TRIP_TO = "pwm_hi_o* pwm_lo_o*"
+
+
+def sdc_trip_bound(sdc):
+    """The pin-to-pin bound (ps) of the trip gate from a flow-written SDC."""
+    with open(sdc) as handle:
+        text = handle.read().replace("\\\n", " ")
+    bounds = []
+    for command in re.findall(r"^set_max_delay\b[^\n]*", text, re.M):
+        if "trip_i" in command and "pwm_" in command:
+            # The flow writes the value last, after the -to list.
+            value = re.search(r"\]\s*(-?[\d.]+)\s*$", command)
+            if not value:
+                fail(f"trip: no value parsed in {sdc}: {command[:120]}")
+            bounds.append(float(value.group(1)))
+    if len(bounds) != 1:
+        fail(f"trip: {len(bounds)} set_max_delay commands from trip_i to the PWM pins in {sdc}, want 1")
+    delays = {float(v) for v in re.findall(
+        r"^set_output_delay\s+(-?[\d.]+)\b[^\n]*get_ports \{pwm_(?:hi|lo)_o", text, re.M)}
+    if len(delays) != 1:
+        fail(f"trip: the PWM pins' output delay is not one value in {sdc}: {sorted(delays)}")
+    return bounds[0], delays.pop()
+
+
+def cmd_trip(args):
+    odb = need(os.path.join(args.results, args.stage + ".odb"))
+    sdc = need(os.path.join(args.results, args.stage + ".sdc"))
+    spef = os.path.join(args.results, args.stage + ".spef")
+    max_delay, out_delay = sdc_trip_bound(sdc)
+    bound = max_delay - out_delay
+    parasitics = [f"read_spef {need(spef)}"] if args.stage == "6_final" else []
+    work = os.path.dirname(os.path.abspath(args.out))
+    body = [f"read_db {odb}", f"read_sdc {sdc}", f"source {need(args.setrc)}",
+            "set_propagated_clock [all_clocks]"] + parasitics + [
+            f'puts "PWM_PINS [llength [get_ports {{{TRIP_TO}}}]]"',
+            f'puts "TRIP_PINS [llength [get_ports {{{TRIP_FROM}}}]]"']
+    json_paths = {}
+    for scene in ("WC", "BC"):
+        json_paths[scene] = os.path.join(work, f"trip_path_{scene}.json")
+        if os.path.exists(json_paths[scene]):
+            os.remove(json_paths[scene])
+        body.append(f"report_checks -path_delay max -from [get_ports {{{TRIP_FROM}}}] "
+                    f"-to [get_ports {{{TRIP_TO}}}] -scenes {scene} -group_path_count 1000 "
+                    f"-endpoint_path_count 1 -format json > {json_paths[scene]}")
+    output = run_sta(args, "trip_sta", body)
+    pins = re.search(r"^PWM_PINS (\d+)$", output, re.M)
+    trips = re.search(r"^TRIP_PINS (\d+)$", output, re.M)
+    if not pins or not trips or not int(pins.group(1)) or not int(trips.group(1)):
+        fail("trip: no trip_i or PWM pins found in the routed database")
+    lines = [f"asynchronous trip gate, trip_i to pwm_hi_o/pwm_lo_o ({args.stage}, no clock): "
+             f"bound {bound:.1f} ps (set_max_delay {max_delay:.1f} ps less the pins' output delay "
+             f"{out_delay:.1f} ps, {os.path.basename(sdc)})"]
+    bad = []
+    for scene in ("WC", "BC"):
+        with open(need(json_paths[scene])) as handle:
+            checks = [c for c in json.load(handle).get("checks", []) if c.get("type") == "path_delay"]
+        ends = {c["endpoint"] for c in checks}
+        if len(ends) != int(pins.group(1)):
+            fail(f"trip: {len(ends)} of {pins.group(1)} PWM pins have a timed path from trip_i at {scene}")
+        worst = max(checks, key=lambda c: float(c["data_arrival_time"]))
+        delay = float(worst["data_arrival_time"]) * PS
+        required = float(worst["required_time"]) * PS
+        if abs(required - bound) > 0.5:
+            fail(f"trip: STA's required time {required:.1f} ps at {scene} is not the SDC's bound {bound:.1f} ps")
+        lines.append(f"{scene}: worst {delay:.1f} ps ({worst['startpoint']} -> {worst['endpoint']}), "
+                     f"slack {bound - delay:.1f} ps, {len(ends)} PWM pins timed")
+        if delay > bound:
+            bad.append(scene)
+    report = "\n".join(lines)
+    print(report)
+    with open(args.out, "w") as handle:
+        handle.write(report + "\n")
+    if bad:
+        fail("trip: routed trip gate delay above its bound at " + ", ".join(bad))
+    print("PASS trip: routed trip gate delay within its bound at WC and BC")
+
+
 def cmd_redundancy(args):
     cell_line = re.compile(r"^\s*([A-Za-z_][\w]*)\s+(\\\S+|[A-Za-z_][\w.$\[\]]*)\s*\(")
     flops = []
@@ -216,16 +302,18 @@ def cmd_redundancy(args):
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     sub = parser.add_subparsers(dest="command", required=True)
-    for name in ("paths", "pnr"):
+    for name in ("paths", "pnr", "trip"):
         cmd = sub.add_parser(name)
         for option in ("--results", "--reports", "--logs", "--wc-libs", "--bc-libs", "--setrc",
                        "--out"):
             cmd.add_argument(option, required=True)
     sub.choices["paths"].add_argument("--stage", required=True)
     sub.choices["paths"].add_argument("--count", type=int, default=10)
+    sub.choices["trip"].add_argument("--stage", default="6_final")
     sub.add_parser("redundancy").add_argument("--netlist", required=True)
     args = parser.parse_args()
-    {"paths": cmd_paths, "pnr": cmd_pnr, "redundancy": cmd_redundancy}[args.command](args)
+    {"paths": cmd_paths, "pnr": cmd_pnr, "trip": cmd_trip,
+     "redundancy": cmd_redundancy}[args.command](args)
 
 
 if __name__ == "__main__":
