@@ -9,13 +9,15 @@ depth 30
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS -DPWM_FORMAL cmn_pkg.sv pwm_pkg.sv pwm_interlock.sv pwm_shoot_through_check.sv pwm_interlock_formal.sv --top pwm_interlock_formal
+read_slang -DSYNTHESIS -DPWM_FORMAL -f rtl/pwm/pwm.f formal/pwm/pwm_shoot_through_check.sv formal/pwm/pwm_interlock_formal.sv --top pwm_interlock_formal
 prep -top pwm_interlock_formal
 
-# Paths are from the repository root, where make formal runs sby.
+# Paths are from the repository root, where make formal runs sby. The RTL
+# comes from the block's file list, so a new RTL file is added there once:
+# its folders are copied whole (destination, then source) and read_slang
+# reads rtl/pwm/pwm.f inside the copy. The harness files are named here.
 [files]
-rtl/common/cmn_pkg.sv
-rtl/pwm/pwm_pkg.sv
-rtl/pwm/pwm_interlock.sv
-formal/pwm/pwm_shoot_through_check.sv
-formal/pwm/pwm_interlock_formal.sv
+rtl/common rtl/common
+rtl/pwm rtl/pwm
+formal/pwm/pwm_shoot_through_check.sv formal/pwm/pwm_shoot_through_check.sv
+formal/pwm/pwm_interlock_formal.sv formal/pwm/pwm_interlock_formal.sv
