@@ -12,6 +12,7 @@ synchronizer) and nothing with echo-check.
 ================ ===========================================================
 item             figure
 ================ ===========================================================
+version          1.0
 clock            one, ``clk_i``, 400 MHz on ASAP7
 reset            ``rst_ni``, active low, asserted asynchronously, released
                  through a two-flop reset synchronizer
@@ -49,7 +50,9 @@ page                                           content
 `Interfaces <interfaces.rst>`_                 ports, parameters, the CFG struct, the package,
                                                every unit's ports, pin timing budgets and
                                                the timing targets
-`Verification <verification.rst>`_             unit and top-level tests
+`Verification <verification.rst>`_             unit and top-level tests (two configurations),
+                                               coverage and cover points, the count proof,
+                                               mutants
 ============================================== ==============================================
 
 Targets
@@ -68,8 +71,18 @@ glitches counted                                none shorter than N x P clocks s
 missed or extra counts over the random runs     0 / 0                          see the verification page
 position, captures and velocity against the     equal in every cycle they are  see the verification page
 model                                           read
-clock                                           400 MHz on ASAP7, before       met: worst setup slack
-                                                placement at the slow corner   +824.5 ps at WC
-                                                (the full layout comes with    (``make timing-qei``)
-                                                the block's release)
+clock                                           400 MHz on ASAP7 at both       met after routing: worst setup
+                                                corners                        slack +691.8 ps at WC, worst
+                                                                               hold slack +28.0 ps at BC, no
+                                                                               DRC violation
+                                                                               (``make pnr-qei``)
+line and branch coverage                        90% per file and in total      100.0% of 324 lines and of 359
+                                                                               branches (``make
+                                                                               coverage-qei``)
+cover points                                    every bin hit, or listed with  57 of 57 bins hit (``make
+                                                its reason                     coverage-qei``)
+mutants                                         20 drawn one-line faults, at   20 of 20 killed, none waived
+                                                most 2 waived as equivalent    (``make mutants-qei``)
+decoder and counter proof                       k-induction                    proved (``make
+                                                                               formal-qei_count_prove``)
 =============================================== ============================== ==============================

@@ -303,5 +303,11 @@ setup paths at the slow corner WC, data pins): worst setup slack
 No register-to-register, output or encoder-pin path is among them. All
 checks of that run, recovery and removal
 included: WC setup +499.1 ps (the unbuffered reset net), BC hold
-+30.8 ps. Not run: placement, clock tree, routing and sign-off; the
-block's full layout comes with its release.
++30.8 ps.
+
+``make pnr-qei`` (the stock flow through detailed route, with the same
+constraints, on the RTL as it stands with this page): 4,924 cells,
+610.2 um2, utilisation 49.2%; worst setup slack +691.8 ps at WC and
++1,143.7 ps at BC, worst hold slack +62.5 ps at WC and +28.0 ps at BC, no
+negative slack (WNS and TNS 0 at both corners); 4,619 nets routed, none
+unrouted, no detailed-router DRC violation.

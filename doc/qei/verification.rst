@@ -31,9 +31,19 @@ tests/qei/unit/qei_counter/      unit bench of the position counter
 tests/qei/top/                   top bench ``qei_top``: the model
                                  (``qei_tb_model_pkg``), the encoder waveform
                                  generator (``qei_tb_enc_pkg``), the environment
-                                 (``qei_top_pkg``), the pin interface and
-                                 ``tb_qei``
+                                 with its covergroups (``qei_top_pkg``), the pin
+                                 interface and ``tb_qei``
+tests/qei/top_board/             top bench ``qei_top_board``: the same bench
+                                 built with a joint board's CFG (its ``tb.f``
+                                 defines ``QEI_TB_BOARD_CFG`` and reads the top
+                                 bench's)
+tests/qei/coverage.vlt           coverage exclusions, each with its reason
 tests/cases/qei_*.runs           run lists, one run a line, seed included
+tests/cases/qei.mutants          the drawn mutant table
+formal/qei/                      proof harness of the decoder and the counter
+                                 (``qei_count_formal``), its prove and cover
+                                 runs, and in ``sva/`` the concurrent twins of
+                                 its properties, bound into both top benches
 ================================ =================================================
 
 Bus driver
@@ -162,10 +172,31 @@ A program the solver cannot draw fails the run.
 
 ``+test=targets`` runs target stretches only.
 
-The configuration under test is not the default: ``pin_idle`` 001 (A idles
-high), ``filt_depth_min`` 3 (FILT writes below it are clamped),
-``filt_presc_reset`` 1, ``filt_depth_reset`` 4, ``max_reset`` 0xFFFF and
-``ut_period_reset`` 1,000; the reset values are read back first.
+The bench is built twice, each build with one configuration struct
+(``qei_top_pkg::TB_CFG``, chosen at compile time); neither is the
+default, and the reset values are read back first in every run:
+
+================ ============== ============== ====================================
+field            ``qei_top``    ``qei_top_     why
+                                board``
+================ ============== ============== ====================================
+max_reset        0xFFFF         9,999          test: a wrap the random traffic
+                                               reaches; board: a 2,500-line
+                                               encoder counted x4 wraps once a
+                                               revolution from reset on
+ut_period_reset  1,000          40,000         board: 100 us, a 10 kHz velocity
+                                               loop
+filt_presc_reset 1              3              board: P 4 and N 5, a 50 ns filter
+filt_depth_reset 4              5              from reset
+filt_depth_min   3              4              the safety floor; FILT writes below
+                                               it are clamped (exercised by both)
+pin_idle         001            011            A idles high; the board pulls A and
+                                               B up (open-collector outputs)
+================ ============== ============== ====================================
+
+The board's run list (``tests/cases/qei_top_board.runs``) gives the
+same reasons; it runs the same tests as ``qei_top.runs`` on seeds of its
+own.
 
 Directed corners
 ----------------
@@ -215,6 +246,9 @@ qei_counter.runs    3     seeds 1 to 3, 200,000 cycles each
 qei_top.runs        15    ``random`` seeds 1 to 5 (500,000 cycles each),
                           ``targets`` seeds 6 and 7 (1,000,000 cycles each), the
                           seven directed tests one a run, ``all``
+qei_top_board.runs  15    the same tests: ``random`` seeds 11 to 15, ``targets``
+                          seeds 16 and 17, the directed tests on seed 11, ``all``
+                          on seed 12
 =================== ===== ============================================================
 
 Measured
@@ -251,6 +285,230 @@ captures and 60 to 95 phase errors each. CPU time of the runs, without
 the builds, on a shared machine: qei_filter 3.7 s, qei_decoder 3.7 s,
 qei_counter 4.2 s, qei_top 52.0 s.
 
+Second configuration (qei_top_board)
+====================================
+
+``make test-qei_top_board`` (part of ``make test``) builds the top bench
+with the board's CFG (table in Top bench) and runs
+``tests/cases/qei_top_board.runs``: the same random, target and directed
+tests as ``qei_top`` on seeds of their own (81 s of CPU, build
+included). All 15 runs passed. Figures, summed over the runs named:
+
+=========== ============================================================
+target      measured by ``make test-qei_top_board``
+=========== ============================================================
+transitions 0 missed, 0 extra of 88,934 counted transitions (random seeds
+            11 to 15, targets seeds 16 and 17)
+glitches    0 counted of 3,799 A/B glitches (the same seven runs)
+reads       every read equal to the model: 3,758,581 of 3,758,581
+            (random, targets and all runs), among them 3,667,315 of POS,
+            IDX_POS and IDX_INFO, 5,671 of CAP, 11,663 of UT_POS and
+            UT_DELTA
+=========== ============================================================
+
+All 15 board runs pass; the second configuration first found two
+faults of the bench, none of the RTL. With ``pin_idle`` 011 the model's A filter took its reset level as
+the value 3 (Verilator 5.052 passed the bit-select of the struct member
+to the 1-bit argument with the bits above it), so it never compared equal
+to a level of 1 and the model's filter ran two cycles ahead of the design
+after each reset in operation; the model now takes its idle levels
+through ``qei_tb_model_pkg::pin_bit``. And ``load_count`` met the index
+only on every other offset of its sweep, and with the board's filter span
+(4 instead of 3) never on the offset that puts a load against an index
+reset; its sweep now has an odd number of offsets, so every offset meets
+the index in one of the repetitions (the ``qei_top`` run is unchanged, its
+span already gave an odd count).
+
+Coverage
+========
+
+``make coverage-qei`` (part of ``make coverage``) rebuilds the three unit
+benches and both top benches with the test flags plus
+``--coverage-line --coverage-user`` in ``$(BUILD)/coverage/``, runs each
+bench's whole run list (each run writes its own data file; 40 runs) and
+merges the data of qei's benches with ``verilator_coverage``. The line
+and branch figures of every file of ``rtl/qei/qei.f`` under ``rtl/qei/``
+and the total come from lcov on the info file ``verilator_coverage
+--write-info`` writes; the covergroup bins are read from the merged data
+file. It fails when a run fails, when a data file is missing, when the
+lines or the branches of any file or of the total fall below 90%, when a
+file other than ``qei_pkg`` has no row, or when a bin is not hit. The
+shared primitives of ``rtl/common/`` are not counted here.
+
+Verilator counts the lines of procedural code and, as branches, every
+``if``, ``else``, ``case`` arm and ``?:`` arm, continuous assignments
+included; lcov counts a branch once per instance of its module in each
+bench, and the board build's filters, with other reset levels, count as
+instances of their own (95 filter branches instead of 57 without that
+build). ``qei_pkg`` has nothing to count.
+
+Figures of ``make coverage-qei``, against the RTL as it stands with this
+page (all 40 runs passed; 183 s of wall time and 260 s of CPU from an
+empty build folder, with the compiler cache warm, on the shared
+machine):
+
+================= ============== ==============
+file              lines          branches
+================= ============== ==============
+qei.sv            27 of 27       (none)
+qei_capture.sv    30 of 30       14 of 14
+qei_compare.sv    34 of 34       14 of 14
+qei_counter.sv    21 of 21       72 of 72
+qei_decoder.sv    40 of 40       132 of 132
+qei_filter.sv     17 of 17       95 of 95
+qei_index.sv      34 of 34       8 of 8
+qei_input_cond.sv 5 of 5         2 of 2
+qei_regs.sv       98 of 98       16 of 16
+qei_unit_timer.sv 18 of 18       6 of 6
+total             324 of 324     359 of 359
+                  (100.0%)       (100.0%)
+================= ============== ==============
+
+Exclusions
+----------
+
+``tests/qei/coverage.vlt`` holds every exclusion, each with its reason;
+``make coverage-exclusions-qei`` checks that each range still starts and
+ends where its reason says and that every ``ifndef SYNTHESIS`` section of
+the file list has one.
+
+================================ ================================================
+excluded                         reason
+================================ ================================================
+the ifndef SYNTHESIS section of  assertion-only code: the checks and the
+every file that has one (all     registers and decodes only they read;
+but qei_pkg)                     synthesis never sees it
+================================ ================================================
+
+The same file waives one warning of the coverage build only: the
+instrumented address decode of ``qei_regs`` calls ``word_of()`` in its
+case items, which Verilator flags as a possible side effect; the function
+is a pure shift. No default arm needed excluding: the decoder's (reserved
+modes) is reached by its unit bench, the register decode's by unmapped
+addresses.
+
+Cover points
+------------
+
+The test plan's cover points are covergroups of the top bench
+(``qei_cover`` in ``qei_top_pkg``), sampled every cycle from the model's
+record of the cycle (``cycle_cover_t``; the model equals the design in
+every compared cycle). A build without ``--coverage-user`` samples them
+and records nothing. Bins: 57 of 57 hit (both top benches together).
+
+=============== ===== ========================================================= =======
+covergroup      bins  what                                                      fewest
+                                                                                hits
+=============== ===== ========================================================= =======
+cg_count        10    a count of each mode in each direction it can take        3,137
+                      (X4, X2, X1, DIRCNT up and down; UP up; DOWN down)
+cg_phase_error  3     a phase error in X4, X2 and X1                            208
+cg_reset_mode   5     a qualified index in NEVER, INDEX, FIRST_INDEX as the     461
+                      first index and as a later one, MAX_WRAP
+cg_wrap         8     a wrap up and down in each reset mode (at 2^32 - 1 in     27
+                      NEVER, at MAX otherwise)
+cg_gate         5     the gating state of an index event: ungated and each of   1,773
+                      the four A/B states
+cg_gate_blocked 4     a filtered Z rise held back by the gate, in each A/B      863
+                      gating state
+cg_cmp_wrap     4     a compare match at the wrap point, up (MAX to 0) and      5
+                      down (0 to MAX), CMP written directly and through the
+                      shadow
+cg_capture      4     capture overflow: the timer saturating, a capture of a    4
+                      saturated measurement, a capture in the saturation cycle
+                      itself; a capture that records a direction change
+cg_dir_chg      14    a direction change to each direction, in X4, X2, X1 and   549
+                      DIRCNT, and their cross
+=============== ===== ========================================================= =======
+
+Proof
+=====
+
+``make formal-qei_count_prove`` (part of ``make formal``) proves, by
+k-induction (smtbmc with bitwuzla, depth 4), qei_decoder and qei_counter
+together in the harness ``formal/qei/qei_count_formal.sv``: the filtered A
+and B (the filters' outputs), MODE (all eight codes), EN, RMODE, MAX, the
+index reset and the POS load with its value are free in every cycle, and
+the reset may come at any time. The properties, each one boolean
+expression over the present cycle and the harness's registered copies:
+
+========================== =====================================================
+property                   statement
+========================== =====================================================
+a_no_count_without_edge    a decoder output (up, down, phase error) needs A or B
+                           to have changed in the cycle before
+a_move_needs_edge          the position moved only after a count made by a
+                           filtered edge, a load or an index reset
+a_at_most_one_step         without a load or an index reset the position moves
+                           by at most one per cycle (or wraps at the wrap point)
+a_wrap_up, a_wrap_down     up from the wrap point gives 0, down from 0 gives the
+                           wrap point (MAX, or 2^32 - 1 in NEVER)
+a_phase_error_no_count,    in a quadrature mode both lines changing in one
+a_phase_error_no_move      filtered cycle gives no count and leaves the position
+                           alone
+a_phase_error_flagged,     ... and is flagged when the decoder is on; a phase
+a_phase_error_quadrature   error only in a quadrature mode
+a_one_outcome,             at most one decoder output at a time; none while off
+a_disabled_silent
+a_position_as_specified    the position equals the specification's counter
+                           (base, step, wrap, index reset unless a load) in
+                           every cycle
+========================== =====================================================
+
+``make formal-qei_count_cover`` (cover mode, depth 12) reaches every
+cover of the harness: counts both ways, a wrap up and down at a MAX
+other than 0 and 2^32 - 1, a wrap at 2^32 - 1, a phase error, a load and
+an index reset each meeting a count. Both runs passed, 2 s and 2 s
+of wall time. The proof fails, as it must, on a copy of the RTL with the
+wrap compare ``>=`` instead of ``==``, with X1 counting every A edge,
+with the down-wrap to MAX in NEVER, and with the phase error never
+flagged (each tried once by hand, not part of ``make formal``).
+
+The properties not already among the units' own assertions are written a
+second time as concurrent SVA (``formal/qei/sva/qei_count_sva.sv``,
+bound into every qei instance by ``qei_count_sva_bind.sv``) and run in
+both top benches: no output without an edge, no count and a flag for a
+phase error, the position equal to the specified counter, the wraps.
+
+Not proved: the filter, the input conditioning and the index
+qualification (the proof takes the index reset as free, a superset of
+what ``qei_index`` sends), the compare, the velocity units and the
+registers; they are covered by simulation only.
+
+Mutants
+=======
+
+``make mutants-qei`` (part of ``make mutants``) applies the 20 one-line
+RTL faults of ``tests/cases/qei.mutants``, each a deliberate test bug, to
+its own copy of the tree (never to the product), builds the bench named
+in its row there and runs the named line of its run list; a fault is
+killed when that run fails by its own checks (a build error or a
+wall-clock time-out is no kill). The lines were drawn once with ``shuf``
+on a recorded seed from the candidate lines of ``tests/tools/mutant_lines
+qei`` (synthesizable statement lines of ``rtl/qei``, classed control or
+data; the command, the control words and the seed are in the table's
+header): 10 control, 10 data, over qei_counter (7), qei_decoder (3),
+qei_compare (3), qei_index (3), qei_filter (2) and qei_regs (2, one of
+them a case label's argument on a line of its own).
+
+Result: 20 of 20 killed, none survived, none waived. The killing runs:
+the qei_counter unit bench (7), qei_decoder (3), qei_filter (2) and
+qei_top (8: ``wrap`` for the three faults already visible in the
+registers every run reads back after reset, ``bad_bus``, ``ut_one``, and
+``random`` seed 1 for the compare register's read path, the compare
+state while disabled and CMD.ARM). In 19 of the 20 killing runs the
+first failure is the bench's comparison with the model; in the other
+(d03, the filter's sample clock restarted at 1) the filter's own
+assertion ``a_restart_on_return`` stops the run first. A first version
+of one row (d05) did not build (a constant of the wrong width) and was
+rewritten; a build error is no kill.
+
+One row first named the ``cmp_wrap`` directed test, which survived it:
+that test's values of CMP are hand-checked against the model, and CMP
+equals CMP_SHADOW at each of its bus reads, so reading the shadow for CMP
+goes unseen there. The random run, whose reads of CMP come while a
+shadowed value is pending, kills it; the row names that run.
+
 What is not covered
 ===================
 
@@ -263,11 +521,18 @@ What is not covered
   comparison, not by the target figure.
 * Pins change once a clock, just after an edge: the benches do not model
   a pin edge close to a clock edge (metastability settling either way).
-* One configuration struct per build: the top bench runs the non-default
-  CFG above only.
-* No functional coverage is collected (Verilator 5.052's
-  ``get_coverage()`` returns 0); the directed tests and the unit benches
-  instead fail when the model shows a corner was not reached.
+* One configuration struct per build: the top bench runs two non-default
+  CFGs (``qei_top`` and ``qei_top_board``), not the default one, and no
+  other value of MAX, UT_PERIOD or the filter at reset.
+* The covergroups are read from the coverage data of ``make coverage``
+  only (Verilator 5.052's ``get_coverage()`` returns 0); in ``make test``
+  the directed tests and the unit benches fail instead when the model
+  shows a corner was not reached. The bins are sampled from the model's
+  record of each cycle, not from the design's internal signals.
+* The directed tests check their hand-computed values against the model;
+  the design is compared with the model at the bus reads of the run, so
+  a register a directed test does not read over the bus is checked there
+  by the model only (see Mutants).
 * The unit benches never drive FILT.DEPTH 0 (below the block's smallest
   N) or both count inputs of the counter at once (the decoder never does).
 * The model is a second reading of this specification, independent of
@@ -296,9 +561,9 @@ timer saturates); the cap_ovf test gained the sweep over that cycle and
 now catches it. No bug was left standing and none was waived. With its
 assertions on, the RTL itself stops first on M2 (in qei_filter and
 qei_top), M5, M11 and M14 (in qei_top); the bench's own checks catch all
-18 with the assertions off. These are 18 hand-placed bugs, not the
-requirement's campaign of 30 lines drawn at random, which is not run
-here.
+18 with the assertions off. These 18 are hand-placed bugs, run once by
+hand on an earlier RTL; the drawn campaign of ``make mutants-qei`` is on
+the Mutants section above.
 
 ==== ============================== ====================================== ======================================== ========================================
 bug  deliberate test bug            change in the copy                     first failure, RTL assertions on         first failure, bench checks alone

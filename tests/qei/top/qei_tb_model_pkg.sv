@@ -79,6 +79,14 @@ package qei_tb_model_pkg;
     bit [2:0]  pin_idle;
   } model_cfg_t;
 
+  // Bit PIN of a 3-bit pin vector as a clean 0 or 1. Verilator 5.052 can
+  // hand a bit-select of a struct member to a 1-bit argument with the bits
+  // above it still set (A of pin_idle 011 arrived as 3 and never compared
+  // equal to 1), so the model takes its idle levels through this.
+  function automatic bit pin_bit(bit [2:0] pins, int pin);
+    return ((pins >> pin) & 3'b001) != 3'b000;
+  endfunction
+
   // Byte-enable merge, written here so the model shares no code with the RTL.
   function automatic bit [31:0] merge(bit [31:0] current, bit [31:0] wdata, bit [3:0] wstrb);
     bit [31:0] mask;
@@ -261,6 +269,38 @@ package qei_tb_model_pkg;
     longint unsigned pulses;
   } model_hits_t;
 
+  // What one cycle did, for the top bench's covergroups; edge_step() sets
+  // it (valid 0 in a cycle the block spends in reset).
+  typedef struct {
+    bit valid;
+    bit up;
+    bit dn;
+    bit perr;
+    // The mode and the gate of the cycle before: the decoder and the index
+    // event of this cycle were decided with them.
+    bit [2:0] count_mode;
+    bit [2:0] event_gate;
+    bit [1:0] rmode;
+    bit idx_evt;
+    bit idx_reset;
+    bit idx_seen;
+    // Filtered Z rose with the gate enabled and A/B outside its state.
+    bit z_blocked;
+    bit [2:0] gate;
+    bit ovf;
+    bit unf;
+    bit match;
+    bit match_after_ovf;
+    bit match_after_unf;
+    bit cmp_shd;
+    bit cap_sat;
+    bit capture;
+    bit capture_ovf;
+    bit capture_at_sat;
+    bit capture_dchg;
+    bit dir_chg;
+  } cycle_cover_t;
+
   // The whole block, cycle by cycle. A bench calls, for each rising edge,
   // first the output functions (the values of the cycle ending there),
   // then edge() with the raw reset, pins and bus request of that cycle.
@@ -323,16 +363,22 @@ package qei_tb_model_pkg;
     bit wstrb0_is_nothing;
 
     model_hits_t hits;
+    cycle_cover_t cov;
     // Count events of the last edge(): +1, -1 or 0, for the benches' traces.
     int last_count;
     bit last_wrap;
+    bit last_ovf;
+    bit last_unf;
+    bit [2:0] mode_prev;
+    bit [2:0] gate_prev;
+    bit z_prev;
 
     function new(model_cfg_t cfg_in);
       cfg = cfg_in;
-      filt_a = new(cfg.pin_idle[0]);
-      filt_b = new(cfg.pin_idle[1]);
-      filt_z = new(cfg.pin_idle[2]);
-      dec = new({cfg.pin_idle[0], cfg.pin_idle[1]});
+      filt_a = new(pin_bit(cfg.pin_idle, 0));
+      filt_b = new(pin_bit(cfg.pin_idle, 1));
+      filt_z = new(pin_bit(cfg.pin_idle, 2));
+      dec = new({pin_bit(cfg.pin_idle, 0), pin_bit(cfg.pin_idle, 1)});
       cnt = new();
       wstrb0_is_nothing = 1'b1;
       hits = '{default: 0};
@@ -386,6 +432,12 @@ package qei_tb_model_pkg;
       rsp_error = 1'b0;
       last_count = 0;
       last_wrap = 1'b0;
+      last_ovf = 1'b0;
+      last_unf = 1'b0;
+      mode_prev = '0;
+      gate_prev = '0;
+      z_prev = pin_bit(cfg.pin_idle, 2);
+      cov = '{default: 0};
     endfunction
 
     function bit [2:0] mode();
@@ -495,6 +547,7 @@ package qei_tb_model_pkg;
       bit [31:0] w1c;
       bit qual;
 
+      cov.valid = 1'b0;
       if (!rst_n) begin
         reset();
         return;
@@ -617,8 +670,38 @@ package qei_tb_model_pkg;
       if (arm && idx_evt) hits.arm_with_idx++;
       if (req_valid && bus_err) hits.bus_errors++;
       if (match && cmp_en) hits.pulses++;
+      cov.valid = 1'b1;
+      cov.up = up;
+      cov.dn = dn;
+      cov.perr = perr;
+      cov.count_mode = mode_prev;
+      cov.event_gate = gate_prev;
+      cov.rmode = rm;
+      cov.idx_evt = idx_evt;
+      cov.idx_reset = idx_reset;
+      cov.idx_seen = idx_seen;
+      cov.gate = ctrl[C_GATE_EN+:3];
+      cov.z_blocked = zf && !z_prev && ctrl[C_GATE_EN] &&
+          !(af == ctrl[C_GATE_A] && bf == ctrl[C_GATE_B]);
+      cov.ovf = cnt.ovf;
+      cov.unf = cnt.unf;
+      cov.match = match;
+      cov.match_after_ovf = match && last_ovf;
+      cov.match_after_unf = match && last_unf;
+      cov.cmp_shd = ctrl[C_CMP_SHD];
+      cov.cap_sat = cap_ovf_evt;
+      cov.capture = capture;
+      cov.capture_ovf = capture && (cap_ovf_flag || sat);
+      cov.capture_at_sat = capture && sat && !cap_ovf_flag;
+      cov.capture_dchg = capture && (cap_dchg_flag || cnt.dir_chg);
+      cov.dir_chg = cnt.dir_chg;
       last_count = up ? 1 : (dn ? -1 : 0);
       last_wrap = cnt.ovf || cnt.unf;
+      last_ovf = cnt.ovf;
+      last_unf = cnt.unf;
+      mode_prev = md;
+      gate_prev = ctrl[C_GATE_EN+:3];
+      z_prev = zf;
 
       // ---- the edge: every register takes its next value ----
       irq = (status & irq_en) != 0;

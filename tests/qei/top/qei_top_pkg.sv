@@ -7,9 +7,10 @@ package qei_top_pkg;
   typedef cmn_pkg::reg_rsp_t reg_rsp_t;
   typedef qei_tb_enc_pkg::slot_t slot_t;
 
-  // Non-default configuration: A idles high, a depth floor of 3 (the FILT
-  // clamp is exercised), MAX and UT_PERIOD reset values that the bench sees.
-  localparam qei_pkg::qei_cfg_t TB_CFG = '{
+  // Test configuration (bench qei_top): A idles high, a depth floor of 3
+  // (the FILT clamp is exercised), MAX and UT_PERIOD reset values that the
+  // bench sees.
+  localparam qei_pkg::qei_cfg_t TEST_CFG = '{
       max_reset: 32'h0000_FFFF,
       ut_period_reset: 32'd1000,
       filt_presc_reset: 8'd1,
@@ -17,6 +18,27 @@ package qei_top_pkg;
       filt_depth_min: 5'd3,
       pin_idle: 3'b001
   };
+
+  // A joint board's configuration (bench qei_top_board, built with
+  // QEI_TB_BOARD_CFG): a 2,500-line encoder counted x4 wraps at 9,999, a
+  // 100 us velocity period, a 50 ns filter from reset with a floor of four
+  // samples, A and B pulled up. Its run list gives the reasons.
+  localparam qei_pkg::qei_cfg_t BOARD_CFG = '{
+      max_reset: 32'd9_999,
+      ut_period_reset: 32'd40_000,
+      filt_presc_reset: 8'd3,
+      filt_depth_reset: 5'd5,
+      filt_depth_min: 5'd4,
+      pin_idle: 3'b011
+  };
+
+`ifdef QEI_TB_BOARD_CFG
+  localparam qei_pkg::qei_cfg_t TB_CFG = BOARD_CFG;
+  localparam string BENCH_NAME = "qei_top_board";
+`else
+  localparam qei_pkg::qei_cfg_t TB_CFG = TEST_CFG;
+  localparam string BENCH_NAME = "qei_top";
+`endif
 
   localparam int unsigned NUM_WORDS = qei_tb_model_pkg::NUM_REGS;
   localparam longint unsigned MATCH_SLACK = 2;
@@ -112,6 +134,188 @@ package qei_top_pkg;
     }
   endclass
 
+  // The test plan's cover points as covergroups, sampled from the model's
+  // record of each cycle (the model equals the design in every compared
+  // cycle) and counted in the coverage data file of a --coverage-user build
+  // (make coverage); a build without it samples them and records nothing.
+  class qei_cover;
+    int cv_count;
+    int cv_phase_mode;
+    int cv_reset_kind;
+    int cv_wrap;
+    int cv_gate;
+    int cv_blocked;
+    int cv_cmp_wrap;
+    int cv_capture;
+    int cv_dir_to;
+    int cv_dir_mode;
+
+    // A count of each decoder mode in each direction it can take
+    // ({mode, up}; UP and DOWN count one way only).
+    covergroup cg_count;
+      cp_count: coverpoint cv_count {
+        bins x4_up = {1};
+        bins x4_down = {0};
+        bins x2_up = {3};
+        bins x2_down = {2};
+        bins x1_up = {5};
+        bins x1_down = {4};
+        bins dircnt_up = {7};
+        bins dircnt_down = {6};
+        bins up_mode = {9};
+        bins down_mode = {10};
+      }
+    endgroup
+
+    // A phase error in each quadrature mode.
+    covergroup cg_phase_error;
+      cp_mode: coverpoint cv_phase_mode {bins x4 = {0}; bins x2 = {1}; bins x1 = {2};}
+    endgroup
+
+    // A qualified index in each reset mode; FIRST_INDEX both as the first
+    // index (it resets) and as a later one (it does not).
+    covergroup cg_reset_mode;
+      cp_kind: coverpoint cv_reset_kind {
+        bins never = {0};
+        bins index = {1};
+        bins first_index_first = {2};
+        bins first_index_later = {3};
+        bins max_wrap = {4};
+      }
+    endgroup
+
+    // A wrap both ways in each reset mode ({rmode, up}): at 2^32 - 1 in
+    // NEVER, at MAX otherwise.
+    covergroup cg_wrap;
+      cp_wrap: coverpoint cv_wrap {
+        bins never_up = {1};
+        bins never_down = {0};
+        bins index_up = {3};
+        bins index_down = {2};
+        bins first_index_up = {5};
+        bins first_index_down = {4};
+        bins max_wrap_up = {7};
+        bins max_wrap_down = {6};
+      }
+    endgroup
+
+    // The gating state of each index event, and a filtered Z rise that
+    // the gate held back, in each A/B gating state.
+    covergroup cg_gate;
+      cp_gate: coverpoint cv_gate {
+        bins ungated = {0};
+        bins gate_a0_b0 = {4};
+        bins gate_a0_b1 = {5};
+        bins gate_a1_b0 = {6};
+        bins gate_a1_b1 = {7};
+      }
+    endgroup
+
+    covergroup cg_gate_blocked;
+      cp_blocked: coverpoint cv_blocked {
+        bins gate_a0_b0 = {4}; bins gate_a0_b1 = {5}; bins gate_a1_b0 = {6}; bins gate_a1_b1 = {7};
+      }
+    endgroup
+
+    // A compare match at the wrap point, going up (MAX to 0) and down (0
+    // to MAX), with the compare register written directly and through the
+    // shadow.
+    covergroup cg_cmp_wrap;
+      cp_wrap: coverpoint cv_cmp_wrap {
+        bins up_direct = {1}; bins down_direct = {0}; bins up_shadow = {3}; bins down_shadow = {2};
+      }
+    endgroup
+
+    // Capture overflow: the timer saturating, a capture of a saturated
+    // measurement, a capture in the saturation cycle itself; and a capture
+    // that records a direction change.
+    covergroup cg_capture;
+      cp_kind: coverpoint cv_capture {
+        bins saturated = {0};
+        bins capture_with_ovf = {1};
+        bins capture_at_saturation = {2};
+        bins capture_with_dir_chg = {3};
+      }
+    endgroup
+
+    // A direction change to each direction in each mode that can reverse.
+    covergroup cg_dir_chg;
+      cp_to: coverpoint cv_dir_to {bins to_down = {0}; bins to_up = {1};}
+      cp_mode: coverpoint cv_dir_mode {
+        bins x4 = {0}; bins x2 = {1}; bins x1 = {2}; bins dircnt = {3};
+      }
+      x_to_mode: cross cp_to, cp_mode;
+    endgroup
+
+    function new();
+      cg_count = new();
+      cg_phase_error = new();
+      cg_reset_mode = new();
+      cg_wrap = new();
+      cg_gate = new();
+      cg_gate_blocked = new();
+      cg_cmp_wrap = new();
+      cg_capture = new();
+      cg_dir_chg = new();
+    endfunction
+
+    function void observe(qei_tb_model_pkg::cycle_cover_t cov);
+      if (!cov.valid) return;
+      if (cov.up || cov.dn) begin
+        cv_count = 2 * int'(cov.count_mode) + int'(cov.up);
+        cg_count.sample();
+      end
+      if (cov.perr) begin
+        cv_phase_mode = int'(cov.count_mode);
+        cg_phase_error.sample();
+      end
+      if (cov.idx_evt) begin
+        case (cov.rmode)
+          qei_tb_model_pkg::RMODE_NEVER: cv_reset_kind = 0;
+          qei_tb_model_pkg::RMODE_INDEX: cv_reset_kind = 1;
+          qei_tb_model_pkg::RMODE_FIRST: cv_reset_kind = cov.idx_seen ? 3 : 2;
+          default: cv_reset_kind = 4;
+        endcase
+        cg_reset_mode.sample();
+        cv_gate = cov.event_gate[0] ? 4 + int'({cov.event_gate[1], cov.event_gate[2]}) : 0;
+        cg_gate.sample();
+      end
+      if (cov.ovf || cov.unf) begin
+        cv_wrap = 2 * int'(cov.rmode) + int'(cov.ovf);
+        cg_wrap.sample();
+      end
+      if (cov.z_blocked) begin
+        cv_blocked = 4 + int'({cov.gate[1], cov.gate[2]});
+        cg_gate_blocked.sample();
+      end
+      if (cov.match_after_ovf || cov.match_after_unf) begin
+        cv_cmp_wrap = 2 * int'(cov.cmp_shd) + int'(cov.match_after_ovf);
+        cg_cmp_wrap.sample();
+      end
+      if (cov.cap_sat) begin
+        cv_capture = 0;
+        cg_capture.sample();
+      end
+      if (cov.capture_ovf) begin
+        cv_capture = 1;
+        cg_capture.sample();
+      end
+      if (cov.capture_at_sat) begin
+        cv_capture = 2;
+        cg_capture.sample();
+      end
+      if (cov.capture_dchg) begin
+        cv_capture = 3;
+        cg_capture.sample();
+      end
+      if (cov.dir_chg) begin
+        cv_dir_to   = int'(cov.up);
+        cv_dir_mode = int'(cov.count_mode);
+        cg_dir_chg.sample();
+      end
+    endfunction
+  endclass
+
   class qei_env;
     virtual qei_tb_if vif;
     virtual cmn_bus_if bvif;
@@ -120,6 +324,7 @@ package qei_top_pkg;
     qei_tb_model_pkg::qei_model model;
     qei_tb_enc_pkg::qei_enc_gen gen;
     qei_prog prog;
+    qei_cover cover_points;
 
     reg_req_t bus_plan[$];
     longint unsigned cyc;
@@ -172,7 +377,7 @@ package qei_top_pkg;
       qei_tb_model_pkg::model_cfg_t mcfg;
       vif = vif_in;
       bvif = bvif_in;
-      report = new("qei_top");
+      report = new(BENCH_NAME);
       drv = new(bvif_in, report);
       mcfg.max_reset = TB_CFG.max_reset;
       mcfg.ut_period_reset = TB_CFG.ut_period_reset;
@@ -183,14 +388,19 @@ package qei_top_pkg;
       model = new(mcfg);
       gen = new(span_of(model.filt));
       prog = new();
+      cover_points = new();
       gen.phase = phase_of_idle();
-      gen.z_level = TB_CFG.pin_idle[2];
+      gen.z_level = qei_tb_model_pkg::pin_bit(TB_CFG.pin_idle, 2);
       cyc = 0;
       bus_rate = 30;
       bg_reads_only = 1'b0;
       pos_poll = 1'b0;
       last_req = '0;
-      last_pins = '{a: TB_CFG.pin_idle[0], b: TB_CFG.pin_idle[1], z: TB_CFG.pin_idle[2]};
+      last_pins = '{
+          a: qei_tb_model_pkg::pin_bit(TB_CFG.pin_idle, 0),
+          b: qei_tb_model_pkg::pin_bit(TB_CFG.pin_idle, 1),
+          z: qei_tb_model_pkg::pin_bit(TB_CFG.pin_idle, 2)
+      };
       rst_low_left = 0;
       rst_quiet_left = 0;
       resets = 0;
@@ -222,10 +432,11 @@ package qei_top_pkg;
     endfunction
 
     static function logic [1:0] phase_of_idle();
+      bit [1:0] idle_ab;
+      idle_ab[1] = qei_tb_model_pkg::pin_bit(TB_CFG.pin_idle, 0);
+      idle_ab[0] = qei_tb_model_pkg::pin_bit(TB_CFG.pin_idle, 1);
       for (int idx = 0; idx < 4; idx++) begin
-        if (qei_tb_enc_pkg::phase_ab(2'(idx)) == {TB_CFG.pin_idle[0], TB_CFG.pin_idle[1]}) begin
-          return 2'(idx);
-        end
+        if (qei_tb_enc_pkg::phase_ab(2'(idx)) == idle_ab) return 2'(idx);
       end
       return 2'd0;
     endfunction
@@ -270,6 +481,7 @@ package qei_top_pkg;
       end
       model.edge_step(rst_now, {slot.pins.z, slot.pins.b, slot.pins.a}, req.valid, req.write,
                       req.addr, req.wdata, req.wstrb);
+      cover_points.observe(model.cov);
       last_req  = req;
       last_pins = slot.pins;
       schedule_reset();
@@ -888,8 +1100,11 @@ package qei_top_pkg;
       gen.index_enabled = 1'b1;
       program_block(ctrl_of(qei_tb_model_pkg::MODE_X4, qei_tb_model_pkg::RMODE_INDEX), 32'h200,
                     32'd1000);
+      // An odd number of offsets a repetition: the index comes every
+      // other step, so each offset meets it in one of the repetitions
+      // whatever the filter span.
       for (int unsigned rep = 0; rep < 3; rep++) begin
-        for (int unsigned offset = 0; offset < span_now + 10; offset++) begin
+        for (int unsigned offset = 0; offset < ((span_now + 10) | 1); offset++) begin
           gen.step(rep != 1, span_now + 12);
           for (int unsigned idx = 0; idx < offset; idx++) bus_plan.push_back('0);
           write_now(qei_tb_model_pkg::A_POS, $urandom_range(0, 2000), (rep == 2) ? 4'h1 : 4'hF);
@@ -1169,7 +1384,7 @@ package qei_top_pkg;
 
     function void finish();
       string run_id;
-      run_id = $sformatf("make test, qei_top +test=%s +seed=%0d", test_name, seed_used);
+      run_id = $sformatf("make test, %s +test=%s +seed=%0d", BENCH_NAME, test_name, seed_used);
       if (test_name == "random" || test_name == "targets") begin
         report.target($sformatf(
                       "qei legal transitions missed/extra: %0d/%0d of %0d (%s)",

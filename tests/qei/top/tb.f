@@ -1,4 +1,6 @@
 -f rtl/qei/qei.f
+formal/qei/sva/qei_count_sva.sv
+formal/qei/sva/qei_count_sva_bind.sv
 tests/common/cmn_bus_if.sv
 tests/common/cmn_tb_pkg.sv
 tests/qei/top/qei_tb_if.sv

@@ -1,0 +1,2 @@
+tests/qei/netlist/qei_pin_recorder.sv
+tests/qei/netlist/qei_pin_recorder_bind.sv
