@@ -9,6 +9,11 @@ shoot-through interlock as the last stage of every pair, trip zones,
 phase synchronization and ADC start-of-conversion events. It is a block
 of its own: it needs only the shared primitives in ``rtl/common/``.
 
+This is version 1.0 of the block (``ID`` reads version 0x01): every
+feature below is built, simulated against the model at the default and
+the widest CFG, measured by ``make coverage``, proved where the
+specification asks, and run against the mutant table (Verification).
+
 ================ ===========================================================
 item             figure
 ================ ===========================================================
@@ -40,7 +45,8 @@ page                                           content
                                                side effects, bus errors
 `Interfaces <interfaces.rst>`_                 ports, parameters, the package, unit ports,
                                                I/O timing budget
-`Verification <verification.rst>`_             unit and top-level tests, proof
+`Verification <verification.rst>`_             unit and top-level tests at two CFGs, proofs,
+                                               coverage, mutants, the trip gate's routed delay
 ============================================== ==============================================
 
 Targets
@@ -53,24 +59,39 @@ measured each figure, from the runs of the current run lists.
 target                  required                                      measured
 ======================= ============================================= =====================================
 duty and dead time      exact to one clock against the model in       pins equal to the model in every
-                        every cycle                                   cycle: 1,403,582 cycles over the
-                                                                      eight runs (``make test``, bench
-                                                                      pwm_top); time base, dead band and
-                                                                      interlock equal to their models in
-                                                                      every cycle (unit benches)
+                        every cycle                                   cycle: 1,404,559 cycles over the
+                                                                      eight runs of the default CFG and
+                                                                      1,626,587 over the eight of the
+                                                                      widest (``make test``, benches
+                                                                      pwm_top and pwm_top_wide); time
+                                                                      base, dead band and interlock equal
+                                                                      to their models in every cycle
+                                                                      (unit benches)
 shadow loads            new values take effect only at the            part of the same per-cycle model
-                        selected boundary                             comparison (bench pwm_top)
+                        selected boundary                             comparison (benches pwm_top and
+                                                                      pwm_top_wide)
 trip, synchronized      pins off at most 3 clocks after the trip      worst 3 clocks beyond the filter
-path                    pin is sampled high (filter length 0; the     (``make test``, bench pwm_top)
-                        filter adds its length ``F``)
-trip, asynchronous      pins off with no clock edge                   4 of 4 with the clock stopped
-path                                                                  (``make test``, bench pwm_top)
+path                    pin is sampled high (filter length 0; the     over 542 measured trips (``make
+                        filter adds its length ``F``)                 test``, benches pwm_top and
+                                                                      pwm_top_wide)
+trip, asynchronous      pins off with no clock edge                   4 of 4 with the clock stopped in
+path                                                                  each directed run (``make test``,
+                                                                      benches pwm_top and pwm_top_wide);
+                                                                      routed pin to pin 193.9 ps at WC and
+                                                                      89.0 ps at BC, bound 1,000 ps
+                                                                      (``make pnr-pwm``)
 shoot-through           high and low side never on together: an       0 cycles with both on in every run
-                        assertion in every cycle of every test and    (``make test``); proved by
-                        a proof for any register contents and inputs  k-induction for the top level
-                                                                      (default and widest CFG) and the
-                                                                      interlock alone (the pwm proofs of
-                                                                      ``make formal``)
+                        assertion in every cycle of every test and    of both CFGs (``make test``);
+                        a proof for any register contents and inputs  proved by k-induction for the top
+                                                                      level (default and widest CFG) and
+                                                                      the interlock alone (the pwm proofs
+                                                                      of ``make formal``)
+coverage                90% of lines and branches, every exclusion    lines 335 of 335, branches 503 of
+                        with a reason; the test plan's cover points   503 of rtl/pwm; covergroup bins 180
+                                                                      of 180 (``make coverage``)
+mutants                 20 one-line faults, each killed or, at most   19 killed, 1 waived as equivalent
+                        2, waived as equivalent with a reason         (proved by eqy), 0 survived
+                                                                      (``make mutants``)
 clock                   400 MHz on ASAP7, pre-placement timing met    met before placement: worst setup
                         at the slow corner                            slack +759.1 ps at WC on data pins
                                                                       (``make timing-pwm``); not placed

@@ -171,8 +171,9 @@ every check: WC setup (worst: reset recovery)           +260.0 ps
 every check: BC hold                                    +30.8 ps
 ======================================================= =============================
 
-The asynchronous trip gate measured 91.98 ps pin to pin against its
-1,000 ps bound, by ``report_checks`` on the floorplan of a hand run of the
-stock flow with ``flow/pwm/config.mk`` (same gate logic as now; its path
-is also inside the "every check" figure above). Not yet run: placement,
-clock tree, routing and sign-off at both corners.
+The asynchronous trip gate, routed (``make pnr-pwm``, which reads the
+bound from the flow's SDC and times every trip pin to PWM pin path with
+the extracted parasitics): worst 193.9 ps at WC and 89.0 ps at BC, pin to
+pin, against its 1,000 ps bound (Verification, Asynchronous trip gate).
+Before placement a hand run of the stock flow had measured 91.98 ps at
+WC; the routed path adds buffers and wire delay.

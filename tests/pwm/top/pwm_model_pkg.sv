@@ -264,6 +264,14 @@ package pwm_model_pkg;
     bit last_zero, last_period, last_trip, last_suppress[MAX_CH];
     bit last_cau[MAX_CH], last_cad[MAX_CH], last_cbu[MAX_CH], last_cbd[MAX_CH];
     bit last_hit_any, last_cbc_release;
+    logic [MAX_TRIP-1:0] last_hit_vec;
+    bit last_frc_ost, last_frc_cbc, last_ost_release;
+    bit last_soc_match[2];
+    // The action-qualifier event that decided each output in the last
+    // cycle (0 zero, 1 period, 2 CAU, 3 CAD, 4 CBU, 5 CBD; -1 none) and its
+    // action code.
+    int last_aq_evt_a[MAX_CH], last_aq_evt_b[MAX_CH];
+    logic [1:0] last_aq_act_a[MAX_CH], last_aq_act_b[MAX_CH];
 
     function new(int unsigned num_ch_in, int unsigned num_trip_in, int unsigned min_dead_in,
                  logic [7:0] ost_en, logic [7:0] cbc_en, logic [7:0] async_en);
@@ -320,6 +328,10 @@ package pwm_model_pkg;
         ilk[ch].reset();
         last_suppress[ch] = 1'b0;
         {last_cau[ch], last_cad[ch], last_cbu[ch], last_cbd[ch]} = '0;
+        last_aq_evt_a[ch] = -1;
+        last_aq_evt_b[ch] = -1;
+        last_aq_act_a[ch] = 2'd0;
+        last_aq_act_b[ch] = 2'd0;
       end
       for (int idx = 0; idx < MAX_TRIP; idx++) begin
         trip_s1[idx]  = 1'b0;
@@ -337,6 +349,10 @@ package pwm_model_pkg;
       rsp_rdata = '0;
       rsp_error = 1'b0;
       {last_zero, last_period, last_trip, last_hit_any, last_cbc_release} = '0;
+      last_hit_vec = '0;
+      {last_frc_ost, last_frc_cbc, last_ost_release} = '0;
+      last_soc_match[0] = 1'b0;
+      last_soc_match[1] = 1'b0;
     endfunction
 
     function bit running();
@@ -435,19 +451,24 @@ package pwm_model_pkg;
       endcase
     endfunction
 
-    // Action qualifier: the highest-priority event with an action.
+    // Action qualifier: the highest-priority event present with an action
+    // (0 zero, 1 period, 2 CAU, 3 CAD, 4 CBU, 5 CBD), or -1.
+    static function int aq_winner(logic [11:0] actions, bit zero, bit period, bit cau, bit cad,
+                                  bit cbu, bit cbd);
+      bit [5:0] present;
+      present = {cbd, cbu, cad, cau, period, zero};
+      for (int evt_idx = 5; evt_idx >= 0; evt_idx--) begin
+        if (present[evt_idx] && actions[evt_idx*2+:2] != 2'd0) return evt_idx;
+      end
+      return -1;
+    endfunction
+
     static function bit aq_next(bit current, logic [11:0] actions, bit zero, bit period, bit cau,
                                 bit cad, bit cbu, bit cbd);
-      bit   [5:0] present;
+      int winner;
       logic [1:0] action;
-      present = {cbd, cbu, cad, cau, period, zero};
-      action  = 2'd0;
-      for (int evt_idx = 5; evt_idx >= 0; evt_idx--) begin
-        if (present[evt_idx] && actions[evt_idx*2+:2] != 2'd0) begin
-          action = actions[evt_idx*2+:2];
-          break;
-        end
-      end
+      winner = aq_winner(actions, zero, period, cau, cad, cbu, cbd);
+      action = (winner < 0) ? 2'd0 : actions[winner*2+:2];
       case (action)
         2'd1: return 1'b0;
         2'd2: return 1'b1;
@@ -573,7 +594,19 @@ package pwm_model_pkg;
       last_trip = trip;
       last_hit_any = |hit_vec;
       last_cbc_release = cbc && tb.zero && !cbc_hit && !frc_cbc;
+      last_hit_vec = hit_vec;
+      last_frc_ost = frc_ost;
+      last_frc_cbc = frc_cbc;
+      last_ost_release = ost && clr_ost && !ost_hit && !frc_ost;
+      last_soc_match[0] = soc_match[0];
+      last_soc_match[1] = soc_match[1];
       for (int idx = 0; idx < int'(num_ch); idx++) begin
+        last_aq_evt_a[idx] = aq_winner(aq_a_reg[idx][11:0], tb.zero, tb.period, cau[idx], cad[idx],
+                                       cbu[idx], cbd[idx]);
+        last_aq_evt_b[idx] = aq_winner(aq_b_reg[idx][11:0], tb.zero, tb.period, cau[idx], cad[idx],
+                                       cbu[idx], cbd[idx]);
+        last_aq_act_a[idx] = (last_aq_evt_a[idx] < 0) ? 2'd0 : aq_a_reg[idx][last_aq_evt_a[idx]*2+:2];
+        last_aq_act_b[idx] = (last_aq_evt_b[idx] < 0) ? 2'd0 : aq_b_reg[idx][last_aq_evt_b[idx]*2+:2];
         last_suppress[idx] = ilk[idx].suppress;
         last_cau[idx] = cau[idx];
         last_cad[idx] = cad[idx];

@@ -5,13 +5,25 @@
 // specification, among them the asynchronous trip with the clock stopped.
 module tb_pwm_top;
 
+  // The default CFG, or with PWM_TB_WIDE_CFG the widest CFG the block proof
+  // covers (every channel and trip input, minimum dead time 2,
+  // cycle-by-cycle trips out of reset), taken from the proof's own package.
+`ifdef PWM_TB_WIDE_CFG
+  localparam pwm_pkg::pwm_cfg_t CFG = pwm_top_formal_pkg::CFG_WIDE;
+  localparam string BENCH = "pwm_top_wide";
+`else
   localparam pwm_pkg::pwm_cfg_t CFG = pwm_pkg::PWM_CFG_DEFAULT;
+  localparam string BENCH = "pwm_top";
+`endif
   localparam int unsigned NUM_CH = CFG.num_ch;
   localparam int unsigned NUM_TRIP = CFG.num_trip;
   localparam int unsigned MIN_DEAD = CFG.min_dead;
   localparam int unsigned HALF_PERIOD = 5;
   localparam longint unsigned WATCHDOG_CYCLES = 3_000_000;
   localparam int unsigned REQUIRED_TRIP_CLOCKS = 3;
+  // A trip in the dead time is raised within its first half (and in its
+  // first clock when the dead time is short).
+  localparam int unsigned DEAD_TIME_TRIP_BEFORE = (MIN_DEAD / 2 > 2) ? MIN_DEAD / 2 : 2;
 
   // Register offsets, from the specification's register map.
   localparam logic [11:0] A_ID = 12'h000, A_CTRL = 12'h004, A_PERIOD = 12'h008;
@@ -112,6 +124,7 @@ module tb_pwm_top;
   int unsigned trip_measurements = 0;
   int trip_measure_start = -1;
   int trip_measure_filter = 0;
+  logic [NUM_CH-1:0] trip_measure_pairs = '0;
   logic [NUM_TRIP-1:0] trip_pins_before = '0;
 
   // Dead time at the pins: the shortest both-off gap seen between one side
@@ -131,12 +144,15 @@ module tb_pwm_top;
 
   always @(negedge rst_n) model.reset();
 
-  function automatic bit all_trip_off_actions();
+  // The pairs whose trip actions turn both sides off: the latency is
+  // measured on their pins (a side held or forced on by its action stays on).
+  function automatic logic [NUM_CH-1:0] trip_off_pairs();
+    logic [NUM_CH-1:0] pairs;
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      if (model.ch_ctrl[ch][9:8] == 2'd1 || model.ch_ctrl[ch][9:8] == 2'd2) return 1'b0;
-      if (model.ch_ctrl[ch][11:10] == 2'd1 || model.ch_ctrl[ch][11:10] == 2'd2) return 1'b0;
+      pairs[ch] = !(model.ch_ctrl[ch][9:8] inside {2'd1, 2'd2})
+          && !(model.ch_ctrl[ch][11:10] inside {2'd1, 2'd2});
     end
-    return 1'b1;
+    return pairs;
   endfunction
 
   task automatic compare_outputs();
@@ -183,7 +199,7 @@ module tb_pwm_top;
   // Figures and coverage of the cycle, from the block's own pins.
   task automatic measure_cycle();
     logic [NUM_CH-1:0] pins_on;
-    pins_on = pwm_hi | pwm_lo;
+    pins_on = (pwm_hi | pwm_lo) & trip_measure_pairs;
     if (|pwm_hi) cov_hi_on++;
     if (|pwm_lo) cov_lo_on++;
     if (irq === 1'b1) cov_irq++;
@@ -249,18 +265,21 @@ module tb_pwm_top;
       trip_measure_start = -1;
     end
     // Start a latency measurement when a synchronized-only trip pin rises
-    // with some pin on, no trip active, and every trip action off.
+    // with no trip active and a pin on in a pair whose trip actions are off.
     newly_high = trip_pins & ~trip_pins_before;
     if (measure_enabled && trip_measure_start < 0 && newly_high != '0 && model.running()
-        && !model.last_trip && !model.ost && !model.cbc && (|(pwm_hi | pwm_lo))
+        && !model.last_trip && !model.ost && !model.cbc && (|((pwm_hi | pwm_lo) & trip_off_pairs()))
         && ((8'(trip_pins) & model.tz_sel[23:16]) == '0)
         && ((8'(newly_high) & (model.tz_sel[7:0] | model.tz_sel[15:8])) == 8'(newly_high))
-        && model.ctrl[6] && all_trip_off_actions() && !model.last_hit_any) begin
+        && model.ctrl[6] && !model.last_hit_any) begin
       trip_measure_start  = int'(cycle);
+      trip_measure_pairs  = trip_off_pairs();
       trip_measure_filter = int'(model.tz_filt[7:0]);
     end
     trip_pins_before = trip_pins;
+    cover_before_edge();
     model.edge_step(u_bus.req, 8'(trip_pins), sync_pin, rst_n);
+    cover_after_edge();
     if (model.running()) begin
       if (model.last_zero) cov_zero++;
       if (model.last_period) cov_period++;
@@ -278,6 +297,375 @@ module tb_pwm_top;
     end
     cycle++;
   end
+
+
+  // -------------------------------------------------------------------------
+  // Cover points of the test plan, as covergroups counted in the coverage
+  // data file of a --coverage-user build (make coverage). They sample the
+  // model's view of each cycle (the model equals the pins in every cycle),
+  // from its registers before the edge and its coverage view after it.
+  // -------------------------------------------------------------------------
+  localparam int EVT_ZERO = 0, EVT_PERIOD = 1, EVT_CAU = 2, EVT_CAD = 3, EVT_CBU = 4, EVT_CBD = 5;
+  localparam int LOAD_AT_ZERO = 0, LOAD_AT_PERIOD = 1, LOAD_BOTH_AT_ZERO = 2;
+  localparam int LOAD_BOTH_AT_PERIOD = 3, LOAD_IMMEDIATE = 4, LOAD_HELD_BY_LOCK = 5;
+  localparam int DB_COMP_SRC_A = 0, DB_COMP_SRC_B = 1, DB_INV_SRC_A = 2, DB_INV_SRC_B = 3;
+  localparam int DB_DUAL = 4;
+  localparam int KIND_OST = 0, KIND_CBC = 1, KIND_ASYNC = 2, KIND_STATUS_ONLY = 3;
+  localparam int SOFT_FRC_OST = 0, SOFT_FRC_CBC = 1, SOFT_OST_CLEARED = 2, SOFT_CBC_RELEASED = 3;
+  localparam int PHASE_UP_MODE = 0, PHASE_UPDOWN_AT_ZERO = 1, PHASE_UPDOWN_AT_PERIOD = 2;
+  localparam int PHASE_UPDOWN_DIR_UP = 3, PHASE_UPDOWN_DIR_DOWN = 4;
+  localparam int SOC_FIRST = 0, SOC_NTH = 1, SOC_SKIPPED = 2;
+
+  int cv_mode, cv_tb_evt, cv_prescaled;
+  int cv_load, cv_cmp;
+  int cv_aq_evt, cv_aq_act, cv_aq_out;
+  int cv_db_mode, cv_side;
+  int cv_trip_pin, cv_trip_kind, cv_trip_soft, cv_trip_act;
+  int cv_sync_src, cv_sync_loads, cv_phase_dir, cv_synco;
+  int cv_soc_idx, cv_soc_dir, cv_soc_count;
+
+  // Counter modes at their zero and period events, with and without prescale.
+  covergroup cg_timebase;
+    cp_mode: coverpoint cv_mode {bins up = {0}; bins updown = {1};}
+    cp_event: coverpoint cv_tb_evt {bins zero = {EVT_ZERO}; bins period = {EVT_PERIOD};}
+    cp_prescaled: coverpoint cv_prescaled {bins divide_by_1 = {0}; bins divide_by_more = {1};}
+    x_mode_event: cross cp_mode, cp_event;
+  endgroup
+
+  // Every load mode of both compares moving a new value, and the global lock
+  // holding one at its boundary.
+  covergroup cg_load;
+    cp_load: coverpoint cv_load {
+      bins at_zero = {LOAD_AT_ZERO};
+      bins at_period = {LOAD_AT_PERIOD};
+      bins both_at_zero = {LOAD_BOTH_AT_ZERO};
+      bins both_at_period = {LOAD_BOTH_AT_PERIOD};
+      bins immediate = {LOAD_IMMEDIATE};
+      bins held_by_lock = {LOAD_HELD_BY_LOCK};
+    }
+    cp_compare: coverpoint cv_cmp {bins cmp_a = {0}; bins cmp_b = {1};}
+    x_load_compare: cross cp_load, cp_compare;
+  endgroup
+
+  // Every action-qualifier event deciding an output, with every action.
+  covergroup cg_action;
+    cp_event: coverpoint cv_aq_evt {
+      bins zero = {EVT_ZERO};
+      bins period = {EVT_PERIOD};
+      bins cau = {EVT_CAU};
+      bins cad = {EVT_CAD};
+      bins cbu = {EVT_CBU};
+      bins cbd = {EVT_CBD};
+    }
+    cp_action: coverpoint cv_aq_act {bins clear = {1}; bins set = {2}; bins toggle = {3};}
+    cp_output: coverpoint cv_aq_out {bins out_a = {0}; bins out_b = {1};}
+    x_event_action: cross cp_event, cp_action;
+  endgroup
+
+  // Each dead-band mode (and source) turning each side on.
+  covergroup cg_deadband;
+    cp_mode: coverpoint cv_db_mode {
+      bins complementary_src_a = {DB_COMP_SRC_A};
+      bins complementary_src_b = {DB_COMP_SRC_B};
+      bins inverted_src_a = {DB_INV_SRC_A};
+      bins inverted_src_b = {DB_INV_SRC_B};
+      bins independent = {DB_DUAL};
+    }
+    cp_side: coverpoint cv_side {bins high = {0}; bins low = {1};}
+    x_mode_side: cross cp_mode, cp_side;
+  endgroup
+
+  // Each trip input starting each kind of trip: a one-shot or
+  // cycle-by-cycle hit, the asynchronous gate, or a filtered hit with
+  // neither latch enabled (status only).
+  covergroup cg_trip_pin;
+    cp_pin: coverpoint cv_trip_pin {bins pin[] = {[0 : NUM_TRIP - 1]};}
+    cp_kind: coverpoint cv_trip_kind {
+      bins one_shot = {KIND_OST};
+      bins cycle_by_cycle = {KIND_CBC};
+      bins asynchronous = {KIND_ASYNC};
+      bins status_only = {KIND_STATUS_ONLY};
+    }
+    x_pin_kind: cross cp_pin, cp_kind;
+  endgroup
+
+  // The software sources and ends of a trip.
+  covergroup cg_trip_soft;
+    cp_soft: coverpoint cv_trip_soft {
+      bins force_one_shot = {SOFT_FRC_OST};
+      bins force_cycle_by_cycle = {SOFT_FRC_CBC};
+      bins one_shot_cleared = {SOFT_OST_CLEARED};
+      bins cycle_by_cycle_released = {SOFT_CBC_RELEASED};
+    }
+  endgroup
+
+  // Each trip action on each side, at the start of a trip with outputs on.
+  covergroup cg_trip_action;
+    cp_action: coverpoint cv_trip_act {
+      bins off = {0}; bins on = {1}; bins hold = {2}; bins off_spare_code = {3};
+    }
+    cp_side: coverpoint cv_side {bins high = {0}; bins low = {1};}
+    x_action_side: cross cp_action, cp_side;
+  endgroup
+
+  // Sync in from the pin and from software, loading the phase or not, and
+  // the direction a phase load takes.
+  covergroup cg_sync_in;
+    cp_source: coverpoint cv_sync_src {bins pin = {0}; bins software = {1};}
+    cp_loads: coverpoint cv_sync_loads {bins ignored = {0}; bins phase_load = {1};}
+    x_source_loads: cross cp_source, cp_loads;
+  endgroup
+
+  covergroup cg_phase_load;
+    cp_direction: coverpoint cv_phase_dir {
+      bins up_mode = {PHASE_UP_MODE};
+      bins updown_at_zero = {PHASE_UPDOWN_AT_ZERO};
+      bins updown_at_or_above_period = {PHASE_UPDOWN_AT_PERIOD};
+      bins updown_phsdir_up = {PHASE_UPDOWN_DIR_UP};
+      bins updown_phsdir_down = {PHASE_UPDOWN_DIR_DOWN};
+    }
+  endgroup
+
+  // Every sync-out selection: a pulse from each source, and a source event
+  // with the output off.
+  covergroup cg_sync_out;
+    cp_select: coverpoint cv_synco {
+      bins none_with_event = {0}; bins sync_event = {1}; bins zero = {2}; bins compare_b0 = {3};
+    }
+  endgroup
+
+  // Every ADC event selection of both outputs: off with the counter at its
+  // value, up, down, either; first, n-th and skipped matches.
+  covergroup cg_soc;
+    cp_output: coverpoint cv_soc_idx {bins soca = {0}; bins socb = {1};}
+    cp_direction: coverpoint cv_soc_dir {
+      bins off = {0}; bins up = {1}; bins down = {2}; bins either = {3};
+    }
+    x_output_direction: cross cp_output, cp_direction;
+  endgroup
+
+  covergroup cg_soc_prescale;
+    cp_output: coverpoint cv_soc_idx {bins soca = {0}; bins socb = {1};}
+    cp_count: coverpoint cv_soc_count {
+      bins every_match = {SOC_FIRST};
+      bins nth_match = {SOC_NTH};
+      bins skipped_match = {SOC_SKIPPED};
+    }
+    x_output_count: cross cp_output, cp_count;
+  endgroup
+
+  cg_timebase u_cg_timebase = new();
+  cg_load u_cg_load = new();
+  cg_action u_cg_action = new();
+  cg_deadband u_cg_deadband = new();
+  cg_trip_pin u_cg_trip_pin = new();
+  cg_trip_soft u_cg_trip_soft = new();
+  cg_trip_action u_cg_trip_action = new();
+  cg_sync_in u_cg_sync_in = new();
+  cg_phase_load u_cg_phase_load = new();
+  cg_sync_out u_cg_sync_out = new();
+  cg_soc u_cg_soc = new();
+  cg_soc_prescale u_cg_soc_prescale = new();
+
+  // The model's registers of the cycle, taken before its edge.
+  bit cv_running;
+  logic [31:0] cv_ctrl, cv_tz_sel;
+  logic [31:0] cv_soc_reg[2];
+  logic [31:0] cv_ch_ctrl[NUM_CH];
+  logic [15:0] cv_cmpa_act[NUM_CH], cv_cmpb_act[NUM_CH];
+  logic [15:0] cv_cmpa_shadow[NUM_CH], cv_cmpb_shadow[NUM_CH];
+  bit cv_db_hi[NUM_CH], cv_db_lo[NUM_CH];
+  bit cv_entry, cv_dir, cv_pin_sync, cv_sw_sync, cv_trip_before;
+  logic [15:0] cv_cnt, cv_prd, cv_phase;
+  logic [NUM_TRIP-1:0] cv_hit_before, cv_async_before, cv_async_now;
+
+  task automatic cover_before_edge();
+    cv_running = rst_n === 1'b1 && model.running();
+    cv_ctrl = model.ctrl;
+    cv_tz_sel = model.tz_sel;
+    cv_soc_reg = model.soc_reg;
+    cv_phase = model.phase[15:0];
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      cv_ch_ctrl[ch] = model.ch_ctrl[ch];
+      cv_cmpa_act[ch] = model.cmpa_act[ch];
+      cv_cmpb_act[ch] = model.cmpb_act[ch];
+      cv_cmpa_shadow[ch] = model.cmpa_shadow[ch];
+      cv_cmpb_shadow[ch] = model.cmpb_shadow[ch];
+      cv_db_hi[ch] = model.db[ch].db_hi();
+      cv_db_lo[ch] = model.db[ch].db_lo();
+    end
+    cv_entry = model.tb.entry;
+    cv_cnt = model.tb.cnt;
+    cv_dir = model.tb.dir;
+    cv_prd = model.tb.prd;
+    cv_pin_sync = model.tb.sync_s2 && !model.tb.sync_prev;
+    cv_sw_sync = model.tb.swsync_q;
+    cv_trip_before = model.last_trip;
+    cv_hit_before = NUM_TRIP'(model.last_hit_vec);
+    cv_async_before = cv_async_now;
+    cv_async_now = trip_pins & NUM_TRIP'(model.tz_sel[23:16]);
+  endtask
+
+  // One compare's load in the cycle just stepped, or -1.
+  function automatic int load_kind(logic [1:0] mode, logic [15:0] act_before,
+                                   logic [15:0] shadow_before, logic [15:0] act_after);
+    bit boundary;
+    boundary = (mode == 2'd0 && model.last_zero) || (mode == 2'd1 && model.last_period)
+        || (mode == 2'd2 && (model.last_zero || model.last_period));
+    if (mode == 2'd3) return (act_after != act_before) ? LOAD_IMMEDIATE : -1;
+    if (!boundary || shadow_before == act_before) return -1;
+    if (cv_ctrl[2]) return LOAD_HELD_BY_LOCK;
+    case (mode)
+      2'd0: return LOAD_AT_ZERO;
+      2'd1: return LOAD_AT_PERIOD;
+      default: return model.last_zero ? LOAD_BOTH_AT_ZERO : LOAD_BOTH_AT_PERIOD;
+    endcase
+  endfunction
+
+  task automatic cover_after_edge();
+    bit sync_evt, cmpb0;
+    if (!cv_running) begin
+      cv_async_now = '0;
+      return;
+    end
+    // Time base.
+    cv_mode = int'(cv_ctrl[1]);
+    cv_prescaled = int'(cv_ctrl[23:16] != 0);
+    if (model.last_zero) begin
+      cv_tb_evt = EVT_ZERO;
+      u_cg_timebase.sample();
+    end
+    if (model.last_period) begin
+      cv_tb_evt = EVT_PERIOD;
+      u_cg_timebase.sample();
+    end
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      // Compare loads.
+      cv_load =
+          load_kind(cv_ch_ctrl[ch][1:0], cv_cmpa_act[ch], cv_cmpa_shadow[ch], model.cmpa_act[ch]);
+      cv_cmp = 0;
+      if (cv_load >= 0) u_cg_load.sample();
+      cv_load =
+          load_kind(cv_ch_ctrl[ch][3:2], cv_cmpb_act[ch], cv_cmpb_shadow[ch], model.cmpb_act[ch]);
+      cv_cmp = 1;
+      if (cv_load >= 0) u_cg_load.sample();
+      // Action qualifier.
+      if (model.last_aq_evt_a[ch] >= 0) begin
+        cv_aq_evt = model.last_aq_evt_a[ch];
+        cv_aq_act = int'(model.last_aq_act_a[ch]);
+        cv_aq_out = 0;
+        u_cg_action.sample();
+      end
+      if (model.last_aq_evt_b[ch] >= 0) begin
+        cv_aq_evt = model.last_aq_evt_b[ch];
+        cv_aq_act = int'(model.last_aq_act_b[ch]);
+        cv_aq_out = 1;
+        u_cg_action.sample();
+      end
+      // Dead band: a side turning on, with the mode it ran in.
+      cv_db_mode = cv_ch_ctrl[ch][4] ? DB_DUAL : int'({cv_ch_ctrl[ch][5], cv_ch_ctrl[ch][6]});
+      if (model.db[ch].db_hi() && !cv_db_hi[ch]) begin
+        cv_side = 0;
+        u_cg_deadband.sample();
+      end
+      if (model.db[ch].db_lo() && !cv_db_lo[ch]) begin
+        cv_side = 1;
+        u_cg_deadband.sample();
+      end
+      // Trip actions at the start of a trip, outputs enabled.
+      if (model.last_trip && !cv_trip_before && cv_ctrl[6]) begin
+        cv_trip_act = int'(cv_ch_ctrl[ch][9:8]);
+        cv_side = 0;
+        u_cg_trip_action.sample();
+        cv_trip_act = int'(cv_ch_ctrl[ch][11:10]);
+        cv_side = 1;
+        u_cg_trip_action.sample();
+      end
+    end
+    // Trip pins: a filtered hit starting, by the latches it enables, and the
+    // asynchronous gate starting.
+    for (int idx = 0; idx < NUM_TRIP; idx++) begin
+      cv_trip_pin = idx;
+      if (model.last_hit_vec[idx] && !cv_hit_before[idx]) begin
+        if (cv_tz_sel[idx]) begin
+          cv_trip_kind = KIND_OST;
+          u_cg_trip_pin.sample();
+        end
+        if (cv_tz_sel[8+idx]) begin
+          cv_trip_kind = KIND_CBC;
+          u_cg_trip_pin.sample();
+        end
+        if (!cv_tz_sel[idx] && !cv_tz_sel[8+idx]) begin
+          cv_trip_kind = KIND_STATUS_ONLY;
+          u_cg_trip_pin.sample();
+        end
+      end
+      if (cv_async_now[idx] && !cv_async_before[idx]) begin
+        cv_trip_kind = KIND_ASYNC;
+        u_cg_trip_pin.sample();
+      end
+    end
+    if (model.last_frc_ost) begin
+      cv_trip_soft = SOFT_FRC_OST;
+      u_cg_trip_soft.sample();
+    end
+    if (model.last_frc_cbc) begin
+      cv_trip_soft = SOFT_FRC_CBC;
+      u_cg_trip_soft.sample();
+    end
+    if (model.last_ost_release) begin
+      cv_trip_soft = SOFT_OST_CLEARED;
+      u_cg_trip_soft.sample();
+    end
+    if (model.last_cbc_release) begin
+      cv_trip_soft = SOFT_CBC_RELEASED;
+      u_cg_trip_soft.sample();
+    end
+    // Sync in and the phase load's direction.
+    sync_evt = cv_pin_sync || cv_sw_sync;
+    cv_sync_loads = int'(cv_ctrl[4]);
+    if (cv_pin_sync) begin
+      cv_sync_src = 0;
+      u_cg_sync_in.sample();
+    end
+    if (cv_sw_sync) begin
+      cv_sync_src = 1;
+      u_cg_sync_in.sample();
+    end
+    if (sync_evt && cv_ctrl[4]) begin
+      if (!cv_ctrl[1]) cv_phase_dir = PHASE_UP_MODE;
+      else if (cv_phase == 0) cv_phase_dir = PHASE_UPDOWN_AT_ZERO;
+      else if (cv_phase >= cv_prd) cv_phase_dir = PHASE_UPDOWN_AT_PERIOD;
+      else cv_phase_dir = cv_ctrl[5] ? PHASE_UPDOWN_DIR_DOWN : PHASE_UPDOWN_DIR_UP;
+      u_cg_phase_load.sample();
+    end
+    // Sync out: a pulse and its source, or a source event with the output off.
+    cmpb0 = model.last_cbu[0] || model.last_cbd[0];
+    if (model.tb.sync_o) begin
+      cv_synco = int'(cv_ctrl[9:8]);
+      u_cg_sync_out.sample();
+    end else if (cv_ctrl[9:8] == 2'd0 && (sync_evt || model.last_zero || cmpb0)) begin
+      cv_synco = 0;
+      u_cg_sync_out.sample();
+    end
+    // ADC events.
+    for (int idx = 0; idx < 2; idx++) begin
+      cv_soc_idx = idx;
+      if (cv_entry && cv_cnt == cv_soc_reg[idx][15:0] && cv_soc_reg[idx][17:16] == 2'd0) begin
+        cv_soc_dir = 0;
+        u_cg_soc.sample();
+      end
+      if (model.soc[idx]) begin
+        cv_soc_dir = int'(cv_soc_reg[idx][17:16]);
+        u_cg_soc.sample();
+      end
+      if (model.last_soc_match[idx]) begin
+        if (!model.soc[idx]) cv_soc_count = SOC_SKIPPED;
+        else cv_soc_count = (cv_soc_reg[idx][23:20] == 0) ? SOC_FIRST : SOC_NTH;
+        u_cg_soc_prescale.sample();
+      end
+    end
+  endtask
 
   // -------------------------------------------------------------------------
   // Stimulus helpers
@@ -376,7 +764,14 @@ module tb_pwm_top;
         4, 0
     ))
       0: return 12'(4 * $urandom_range(12'h0FC / 4, 12'h038 / 4));
-      1: return ch_addr($urandom_range(7, NUM_CH), 12'(4 * $urandom_range(7, 0)));
+      // A channel block above CFG.num_ch, or 0x200 and above if every
+      // channel block is mapped.
+      1:
+      return (NUM_CH < 8) ? ch_addr(
+          $urandom_range(7, NUM_CH), 12'(4 * $urandom_range(7, 0))
+      ) : 12'(4 * $urandom_range(
+          12'hFFC / 4, 12'h200 / 4
+      ));
       2: return 12'(4 * $urandom_range(12'hFFC / 4, 12'h200 / 4));
       3: return 12'h038;
       default: return 12'h200;
@@ -747,7 +1142,7 @@ module tb_pwm_top;
           waited++;
         end while (!(in_dead_time(
             0
-        ) && gap_count[0] < MIN_DEAD / 2) && waited < 1000);
+        ) && gap_count[0] < DEAD_TIME_TRIP_BEFORE) && waited < 1000);
         report.check(waited < 1000, "no dead time of channel 0 to trip in");
       end
       trip_pulse(0, filter + $urandom_range(12, 4));
@@ -755,6 +1150,20 @@ module tb_pwm_top;
       if (!use_cbc) wr(A_STATUS, ST_OST);
       bus.idle(int'(PRD));
     end
+    // The filter at its largest length: the pin trips only after 256 clocks
+    // high at the synchronizer's output, where the run counter saturates.
+    directed_setup(1'b0, PRD, 32'h012, 16'd20);
+    wr(A_TZ_SEL, 32'h0000_0100);
+    wr(A_TZ_FILT, 32'd255);
+    bus.idle(2 * int'(PRD));
+    fork
+      trip_pulse(0, 300);
+    join_none
+    bus.idle(240);
+    bus.read_check(A_TZ_STATE, 32'h0, 32'h6, "filter 255: tripped before 256 clocks");
+    bus.idle(30);
+    bus.read_check(A_TZ_STATE, 32'h6, 32'h6, "filter 255: no trip after 256 clocks");
+    bus.idle(60);
     // Software forces.
     directed_setup(1'b1, PRD, 32'h060, 16'd10);
     bus.idle(100);
@@ -895,7 +1304,7 @@ module tb_pwm_top;
     int unsigned ops;
     bit directed;
     bit verbose;
-    process stimulus;
+    std::process stimulus;
     pwm_tb_program_pkg::pwm_program prog;
     bit conditions;
 
@@ -904,10 +1313,10 @@ module tb_pwm_top;
     if (!$value$plusargs("ops=%d", ops)) ops = 300;
     directed = $test$plusargs("directed");
     verbose  = $test$plusargs("verbose");
-    stimulus = process::self();
+    stimulus = std::process::self();
     stimulus.srandom(seed);
-    $display("tb_pwm_top: seed %0d, %0d programs of %0d operations%s", seed, programs, ops,
-             directed ? ", directed corners" : "");
+    $display("tb_pwm_top (%s): seed %0d, %0d programs of %0d operations%s", BENCH, seed, programs,
+             ops, directed ? ", directed corners" : "");
     {cov_zero, cov_period, cov_suppress, cov_trip_cycles, cov_cbc_release} = '0;
     {cov_boundary_writes, cov_trip_in_dead_time, cov_irq, cov_soc, cov_sync_out} = '0;
     {cov_hi_on, cov_lo_on, cov_resets, cov_bad_accesses, cov_async_blank} = '0;
@@ -1001,15 +1410,17 @@ module tb_pwm_top;
                  "trip to pins off took %0d clocks", worst_trip_clocks));
     if (directed) begin
       report.target($sformatf(
-                    "pwm outputs equal to the model: %0d of %0d cycles (make test, pwm_top directed)",
+                    "pwm outputs equal to the model: %0d of %0d cycles (make test, %s directed)",
                     compared_cycles - mismatch_cycles,
-                    compared_cycles
+                    compared_cycles,
+                    BENCH
                     ));
     end else begin
       report.target($sformatf(
-                    "pwm outputs equal to the model: %0d of %0d cycles (make test, pwm_top random)",
+                    "pwm outputs equal to the model: %0d of %0d cycles (make test, %s random)",
                     compared_cycles - mismatch_cycles,
-                    compared_cycles
+                    compared_cycles,
+                    BENCH
                     ));
     end
     $display(
@@ -1017,27 +1428,31 @@ module tb_pwm_top;
         u_check.checked_cycles, u_check.overlap_cycles, u_check.short_dead_cycles,
         trip_measurements, gaps_measured, shortest_gap);
     report.target($sformatf(
-                  "pwm high and low side on together: %0d cycles; side on within the minimum dead time: %0d cycles (make test, pwm_top)",
+                  "pwm high and low side on together: %0d cycles; side on within the minimum dead time: %0d cycles (make test, %s)",
                   u_check.overlap_cycles,
-                  u_check.short_dead_cycles
+                  u_check.short_dead_cycles,
+                  BENCH
                   ));
     report.target($sformatf(
-                  "pwm trip to outputs off (synchronized path): worst %0d clocks beyond the filter, required at most %0d (make test, pwm_top)",
+                  "pwm trip to outputs off (synchronized path): worst %0d clocks beyond the filter, required at most %0d (make test, %s)",
                   worst_trip_clocks,
-                  REQUIRED_TRIP_CLOCKS
+                  REQUIRED_TRIP_CLOCKS,
+                  BENCH
                   ));
     report.target($sformatf(
-                  "pwm shortest both-off gap at the pins: %0d clocks, minimum dead time %0d (make test, pwm_top)",
+                  "pwm shortest both-off gap at the pins: %0d clocks, minimum dead time %0d (make test, %s)",
                   shortest_gap,
-                  MIN_DEAD
+                  MIN_DEAD,
+                  BENCH
                   ));
     report.check(gaps_measured > 0 && shortest_gap >= MIN_DEAD, $sformatf(
                  "shortest both-off gap %0d clocks, below the minimum dead time", shortest_gap));
     if (directed) begin
       report.check(async_stopped_ok, "asynchronous trip with the clock stopped failed");
       report.target($sformatf(
-                    "pwm asynchronous trip with the clock stopped: outputs off with no edge: %s (make test, pwm_top directed)",
-                    async_stopped_ok ? "yes in 4 of 4" : "no"
+                    "pwm asynchronous trip with the clock stopped: outputs off with no edge: %s (make test, %s directed)",
+                    async_stopped_ok ? "yes in 4 of 4" : "no",
+                    BENCH
                     ));
     end
     report.finish($sformatf(", %0d cycles compared", compared_cycles), conditions);

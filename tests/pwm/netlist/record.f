@@ -1,0 +1,2 @@
+tests/pwm/netlist/pwm_pin_recorder.sv
+tests/pwm/netlist/pwm_pin_recorder_bind.sv
