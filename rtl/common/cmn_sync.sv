@@ -14,6 +14,9 @@ module cmn_sync #(
 
   logic [STAGES-1:0][WIDTH-1:0] stage_q;
 
+  // Each user keeps its own stages: a block that synchronizes one pin twice
+  // (one copy per redundant channel) must not have them merged into one.
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned stage = 0; stage < STAGES; stage++) begin
