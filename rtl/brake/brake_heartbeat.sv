@@ -1,0 +1,59 @@
+// Heartbeat monitor: the controller toggles hb_i; a time without a toggle
+// longer than HB_TIMEOUT is a detection (its only effect turns switches off).
+module brake_heartbeat (
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             hb_i,
+    input  brake_pkg::time_t timeout_i,
+    output logic             hb_o,
+    output logic             fault_o
+);
+
+  logic             hb_sync;
+  logic             hb_d_q;
+  logic             edge_seen;
+  brake_pkg::time_t hcnt_q;
+
+  cmn_sync #(
+      .WIDTH      (1),
+      .STAGES     (brake_pkg::SYNC_STAGES),
+      .RESET_VALUE(1'b0)
+  ) u_sync (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .async_i(hb_i),
+      .sync_o (hb_sync)
+  );
+
+  assign edge_seen = (hb_sync != hb_d_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hb_d_q <= 1'b0;
+      hcnt_q <= '0;
+    end else begin
+      hb_d_q <= hb_sync;
+      if (edge_seen) begin
+        hcnt_q <= '0;
+      end else if (hcnt_q != brake_pkg::TIME_MAX) begin
+        hcnt_q <= hcnt_q + 1'b1;
+      end
+    end
+  end
+
+  assign hb_o    = hb_sync;
+  assign fault_o = !edge_seen && (hcnt_q >= timeout_i);
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  a_edge_restarts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) edge_seen |=> hcnt_q == '0)
+  else $error("brake_heartbeat: timer not restarted by a toggle");
+
+  a_no_fault_on_edge :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) edge_seen |-> !fault_o)
+  else $error("brake_heartbeat: fault in a toggle cycle");
+  // verilog_format: on
+`endif
+
+endmodule
