@@ -35,6 +35,7 @@ module pwm_pin_recorder #(
   );
 
   int    vector_file;
+  int unsigned samples = 0;
   string vector_path;
 
   // As for the bench's own device: the reference's assertions start after
@@ -63,10 +64,15 @@ module pwm_pin_recorder #(
   // settled, the asynchronous trip gate included.
   always @(negedge clk_i) begin
     #(SAMPLE_DELAY);
+    samples++;
     $fwrite(vector_file, "%0t %b %h %b %b %h %b %b %b %b %b\n", $time, rst_ni, reg_req_i, trip_i,
             sync_i, ref_rsp, ref_sync, ref_hi, ref_lo, ref_soc, ref_irq);
   end
 
-  final $fclose(vector_file);
+  // The last line tells the replay that the file is whole.
+  final begin
+    $fwrite(vector_file, "end %0d\n", samples);
+    $fclose(vector_file);
+  end
 
 endmodule

@@ -228,10 +228,15 @@ module tb_pwm_xstart;
              ));
     end
     // Asynchronous trip with the clock stopped: every side off at once.
+    // Stopped while channel 0's high side and the other low sides are on.
     @(negedge clk);
+    for (int cycle = 0; cycle < PERIOD_CYCLES && pwm_hi[0] !== 1'b1; cycle++) @(negedge clk);
     clk_enable = 1'b0;
     #(STOPPED_TIME);
-    if (pwm_lo[NUM_CH-1:1] !== '1) report("the unprogrammed low sides off before the trip");
+    if (pwm_hi[0] !== 1'b1 || pwm_lo[NUM_CH-1:1] !== '1) begin
+      report($sformatf(
+             "hi %b lo %b before the trip: not the sides the check needs on", pwm_hi, pwm_lo));
+    end
     trip[0] = 1'b1;
     #(STOPPED_TIME);
     check_known("trip with the clock stopped");

@@ -28,6 +28,7 @@ module qei_pin_recorder #(
   );
 
   int    vector_file;
+  int unsigned samples = 0;
   string vector_path;
 
   // As for the bench's own device: from random initial state the first
@@ -55,10 +56,15 @@ module qei_pin_recorder #(
   // edge; the sample sees them and the outputs settled.
   always @(negedge clk_i) begin
     #(SAMPLE_DELAY);
+    samples++;
     $fwrite(vector_file, "%0t %b %b %h %h %b %b\n", $time, rst_ni, enc_i, reg_req_i, ref_rsp,
             ref_irq, ref_cmp);
   end
 
-  final $fclose(vector_file);
+  // The last line tells the replay that the file is whole.
+  final begin
+    $fwrite(vector_file, "end %0d\n", samples);
+    $fclose(vector_file);
+  end
 
 endmodule

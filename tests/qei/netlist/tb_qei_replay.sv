@@ -50,7 +50,9 @@ module tb_qei_replay;
   int unsigned errors;
   int unsigned reset_cycles;
   bit reset_seen;
-  bit unread_lines;
+  bit bad_line;
+  bit end_seen;
+  int unsigned recorded;
 
   function automatic void check(string name, logic [63:0] got, logic [63:0] want);
     compared++;
@@ -66,13 +68,16 @@ module tb_qei_replay;
   initial begin
     int    vector_file;
     int    fields;
+    string line;
     string vector_path;
     vectors = 0;
     compared = 0;
     errors = 0;
     reset_cycles = 0;
     reset_seen = 1'b0;
-    unread_lines = 1'b0;
+    bad_line = 1'b0;
+    end_seen = 1'b0;
+    recorded = 0;
     if (!$value$plusargs("vectors=%s", vector_path)) begin
       $display("TEST FAILED: +vectors=<file> missing");
       $finish;
@@ -85,9 +90,17 @@ module tb_qei_replay;
     rst_n = 1'b1;
     enc = '0;
     reg_req = '0;
-    forever begin
-      fields = $fscanf(
-          vector_file,
+    // One line a cycle; the recorder's last line, end <cycles>, says the
+    // file is whole.
+    while ($fgets(
+        line, vector_file
+    ) != 0) begin
+      if ($sscanf(line, "end %d", recorded) == 1) begin
+        end_seen = 1'b1;
+        break;
+      end
+      fields = $sscanf(
+          line,
           "%d %b %b %h %h %b %b\n",
           sample_time,
           want_rst_n,
@@ -98,8 +111,7 @@ module tb_qei_replay;
           want_cmp
       );
       if (fields != FIELDS_PER_LINE) begin
-        // Anything left after the last whole line is a damaged file.
-        unread_lines = !$feof(vector_file);
+        bad_line = 1'b1;
         break;
       end
       if (sample_time < longint'($time) + DRIVE_BEFORE) begin
@@ -127,9 +139,13 @@ module tb_qei_replay;
     $fclose(vector_file);
     $display("replay: %0d cycles, %0d in reset, %0d pin compares, %0d differences", vectors,
              reset_cycles, compared, errors);
-    if (unread_lines) $display("ERROR: %s has a line that is not a vector", vector_path);
-    if (vectors < MIN_VECTORS || reset_cycles == 0 || compared == 0 || errors != 0 || unread_lines)
-    begin
+    if (bad_line) $display("ERROR: %s: line %0d is not a vector", vector_path, vectors + 1);
+    if (!end_seen || recorded != vectors) begin
+      $display("ERROR: %s is not whole: %0d vectors read, the recorder wrote %0d%s", vector_path,
+               vectors, recorded, end_seen ? "" : " (no end line)");
+    end
+    if (vectors < MIN_VECTORS || reset_cycles == 0 || compared == 0 || errors != 0 || bad_line
+        || !end_seen || recorded != vectors) begin
       $display("TEST FAILED: netlist replay (%0d cycles, %0d differences)", vectors, errors);
     end else begin
       $display("TEST PASSED: netlist replay");
