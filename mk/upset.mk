@@ -6,10 +6,10 @@ UPSET_FLOPS := $(UPSET_DIR)/flops.txt
 UPSET_SCRIPT := read_slang -DSYNTHESIS -f $(RTL_F) --top $(TOP); \
   hierarchy -check -top $(TOP); proc; flatten; opt_clean; write_json $(UPSET_DIR)/flops.json
 
-$(UPSET_FLOPS): $(RTL_F) $(shell cat $(RTL_F) 2> /dev/null) tests/echo_check/upset/flop_list.py
+$(UPSET_FLOPS): $(RTL_F) $(shell cat $(RTL_F) 2> /dev/null) tests/common/cmn_upset_flop_list.py
 	@mkdir -p $(UPSET_DIR)
 	@{ TMPDIR=/tmp yosys -q -l $(UPSET_DIR)/flops.log -p '$(UPSET_SCRIPT)' > /dev/null \
-	  && python3 tests/echo_check/upset/flop_list.py $(UPSET_DIR)/flops.json $(TOP) $@; } \
+	  && python3 tests/common/cmn_upset_flop_list.py $(UPSET_DIR)/flops.json $(TOP) $@; } \
 	  || { rm -f $@; echo "FAIL echo_check_upset flop list (log $(UPSET_DIR)/flops.log)" \
 	  | tee $(UPSET_DIR)/results.txt; exit 1; }
 
