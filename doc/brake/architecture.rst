@@ -152,7 +152,8 @@ cycle w is used from w + 1 on.
      state'  = OFF      if not go
                PULLIN   if go and state = OFF
                HOLD     if go and state = PULLIN and pcnt >= P - 1
-               state    otherwise
+               state    if go and state is PULLIN or HOLD otherwise
+               OFF      if go and state is the unused encoding
      pcnt'   = sat(pcnt + 1) if go and state = PULLIN, else 0
      stay    = go and state = HOLD                       (B only)
      wrap    = scnt >= S - 1
@@ -167,6 +168,12 @@ cycle w is used from w + 1 on.
 
    ``sw`` is the switch output itself (``sw_a_o``, ``sw_b_o``): a flop,
    no gate after it. ``run_X = (state = PULLIN or state = HOLD)``.
+
+   The unused state encoding is reachable only by an upset. It is off
+   (``on`` = 0, ``run_X`` = 0) and leads to OFF in the next cycle, never
+   to a stuck state; a release still present then starts a new pull-in
+   from OFF (rule 6). It is not a detection of its own: the channel is off
+   for two cycles, the safe side.
 
 6. **Release.** If ``go`` first holds in cycle r (state OFF): state is
    PULLIN in r + 1 .. r + P, HOLD from r + P + 1; the switch is on from
@@ -316,9 +323,15 @@ channel B         the same set for B, plus B's chop counters   ``sw_b_o`` only
                   (scnt, phase), chop and stable flags,
                   ``latch_b``, timing copy B
 shared            heartbeat (sync, hd, hcnt), HB_TIMEOUT,      both, off only
-                  CAUSE, STATUS, IRQ_EN, LOCK, irq, bus
-                  response, reset synchronizer
+                  LOCK, reset synchronizer
+shared            CAUSE, STATUS, IRQ_EN, irq, bus response     no switch
 ================= ============================================ ====================
+
+CAUSE, STATUS and IRQ_EN are only read by the bus, the interrupt and the
+response: none of them enters ``det``, ``kill``, a sequencer or a timing
+copy. LOCK only stops register writes, so an upset in it can at most
+leave the timing copies as they are or let a write through that the
+register would also accept unlocked (clamped, and compared as ``cfg``).
 
 - Each timing register both channels use (DISC_TIME, SETTLE_TIME,
   PULLIN_TIME, HOLD_STEP, HOLD_DUTY, TP_PERIOD, TP_WIDTH) is held twice;
@@ -339,11 +352,25 @@ One upset anywhere therefore changes at most one channel's switch, or
 turns switches off: the coil cannot be energized while either command is
 at engage in the other channel's view.
 
-The twins (the two views' filters and counters, the two sequencers'
-state, the two readback and test-pulse timers, the two latches, the two
-timing copies) are functionally equal when nothing has failed, so a
-synthesis tool would merge them into one flop both channels share. Their
-registers carry the ``keep`` attribute, which stops that merge. The two
-views' synchronizer flops are inside the shared ``cmn_sync`` primitive;
-they stay apart only if that primitive keeps its stages too, which is
-checked on the netlist (Verification).
+The twins (the two views' synchronizers, filters and counters, the two
+sequencers' state, the two readback and test-pulse timers, the two
+latches, the two timing copies) are functionally equal when nothing has
+failed, so a synthesis tool would merge them into one flop both channels
+share. Their registers carry the ``keep`` attribute, which stops that
+merge; the two views' synchronizer flops are inside the shared
+``cmn_sync`` primitive, which keeps its stages too. A merge of the
+command synchronizers would be a real single point: one flip of the
+shared stage can stretch a command pulse shorter than the filter into
+one that passes in both views at once. ``make elab`` checks that every
+twin survives a generic synthesis (``elab-redundancy-brake``,
+Verification); the flow's own netlist is counted by hand after ``make
+timing-brake`` (Interfaces).
+
+Known limitation: the two sequencers are not cross-checked. One upset in
+B's ``pcnt``, ``scnt`` or ``phase`` (or A's ``pcnt``) can shorten B's
+pull-in or shift the chop without a detection, so the coil may not pull
+in and the brake may drag. This is an availability issue, not a safety
+one: no single flip turns on a switch whose own view does not show
+release, so none energizes the coil uncommanded (the one-flip proof,
+Verification). A detection of ``run_A != run_B`` lasting longer than
+the views' skew would find it; it is not built.

@@ -61,29 +61,35 @@ target                     required                                      measure
 fault to both switches off at most 2 clocks from the detection cycle,    1 clock by design,
                            on every fault of the random runs             proved
                                                                          (``brake_fault_prove``);
-                                                                         tests not yet measured
-stuck-on switch            detected within one test period               not yet measured
+                                                                         tests: to be filled
                                                                          (``make test``)
-stuck-off switch, broken   detected within the settle time               not yet measured
+stuck-on switch            detected within one test period               to be filled
+                                                                         (``make test``)
+stuck-off switch, broken   detected within the settle time               to be filled
 feedback wire                                                            (``make test``)
 no release without both    asserted in every cycle of every test;        proved by k-induction
-commands                   proved by k-induction for any register        (``brake_safety_prove``,
-                           contents and inputs                           ``make formal``); tests
-                                                                         not yet measured
-one upset never energizes  0 cycles with both switches on while a        campaign not yet
-the coil uncommanded       command is at engage, over every flop bit at  measured (``make
-                           several workload points or at least 2,000     test``, bench
-                           draws on fixed seeds, misses printed; a       brake_upset); proved
-                           proof where the solver manages it             with one channel's and
-                                                                         all shared flops free
-                                                                         (RTL; the upset proofs
-                                                                         of ``make formal``)
-discrepancy, settle,       exact to one clock against the model          not yet measured
+commands                   proved by k-induction for any register        (``brake_safety_prove``
+                           contents and inputs                           and ``_small``, ``make
+                                                                         formal``); tests: to be
+                                                                         filled
+one upset never energizes  0 cycles with both switches on while a        campaign: to be filled
+the coil uncommanded       command is at engage, over every flop bit at  (``make test``, bench
+                           several workload points or at least 2,000     brake_upset); proved
+                           draws on fixed seeds, misses printed; a       at coil level with one
+                           proof where the solver manages it             free upset of any
+                                                                         register
+                                                                         (``brake_oneflip_prove``
+                                                                         and ``_small``, RTL),
+                                                                         and per channel with
+                                                                         its and all shared
+                                                                         flops free (the upset
+                                                                         proofs)
+discrepancy, settle,       exact to one clock against the model          to be filled
 pull-in, hold duty,                                                      (``make test``)
 heartbeat times
 clock                      400 MHz on ASAP7, pre-placement timing with   met before placement:
                            no negative slack                             worst setup slack
-                                                                         +809.0 ps at WC on
+                                                                         +803.4 ps at WC on
                                                                          data pins (``make
                                                                          timing-brake``); not
                                                                          placed or routed

@@ -95,8 +95,9 @@ hb_max          2^24      HB_TIMEOUT ceiling
 hb_reset        4,096
 =============== ========= ====================================================
 
-Rules (``brake_pkg::brake_cfg_ok``, checked by an assertion at
-elaboration): every floor is at least 1 and at most its reset value,
+Rules (``brake_pkg::brake_cfg_ok``, checked at elaboration by a
+generate-time ``$fatal`` in ``brake_regs`` that every tool runs,
+synthesis and the flow included, so a CFG that breaks them is refused): every floor is at least 1 and at most its reset value,
 every reset value at most its ceiling, every ceiling fits its register
 (``TIME_W`` = 28 bits; HOLD_STEP 16 bits; HOLD_DUTY at most 31); and
 
@@ -169,7 +170,8 @@ sample_i   in  1         synchronized pin
 level_o    out 1         filtered level (register ``level``), reset 0
 ========== === ========= ==================================================
 
-Parameter ``LEN`` (1 to 15). Register ``run`` (``filt_t``).
+Parameter ``LEN`` (1 to 15; a generate-time ``$fatal`` refuses any other
+length in every tool). Register ``run`` (``filt_t``).
 
 brake_cmd_in (rules 1 to 4)
 ---------------------------
@@ -327,16 +329,23 @@ placement):
 ======================================================= =============================
 figure                                                  value
 ======================================================= =============================
-worst setup slack at WC, data pins                      +809.0 ps (1,651.0 ps arrival)
+worst setup slack at WC, data pins                      +803.4 ps (1,663.0 ps arrival)
 ten worst paths                                         ``reg_req_i`` to the timing
                                                         copies (decode, strobe merge,
-                                                        clamp), +809.0 to +829.9 ps
-every check: WC setup (worst: reset recovery)           +114.0 ps
+                                                        clamp), +803.4 to +819.9 ps
+every check: WC setup                                   +101.9 ps
 every check: BC hold                                    +30.8 ps
-cells after synthesis                                   6,525, of them 747 flops
+cells after synthesis                                   6,529, of them 751 flops
 ======================================================= =============================
 
 Not yet run: placement, clock tree, routing and sign-off at both corners.
-In that synthesized netlist channel A's four command synchronizer flops
-are merged into channel B's (the shared ``cmn_sync`` primitive carries no
-``keep``); every other per-channel twin is kept.
+The flow's synthesized netlist (``1_2_yosys.v``) keeps every per-channel
+twin: its 751 flops equal the generic synthesis's 751 (``make elab``,
+``elab-redundancy-brake``); by name it holds both views' four command
+synchronizers (two flops each), filters, discrepancy counters (28 each),
+both sequencers' state (2), pull-in counters (28) and switches, both
+readback ages and test-pulse timers (28 each) and both latches. Of the
+timing copies 158 + 158 flops carry their names and 8 more (bits 62 to
+65 of each copy, HOLD_STEP bits 3 to 0, by the missing indices) are
+unnamed in that netlist: 324 in all, as in the RTL. The netlist is counted by hand after ``make
+timing-brake``; no make target checks it.

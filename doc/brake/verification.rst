@@ -133,8 +133,8 @@ reset in operation                      switches 0 at once, latches set, POR
 Upset campaign (brake_upset)
 ============================
 
-Every flop bit of the synthesized block (the bench takes the list of
-flops from a synthesis of ``rtl/brake/brake.f``), flipped once at several
+Every flop bit of the block (the bench takes the list of flops by name
+from a Yosys run on ``rtl/brake/brake.f`` at build time), flipped once at several
 workload points each (engaged, pull-in, hold chop on and off, test pulse,
 faulted, discrepancy in progress), or at least 2,000 draws on fixed
 seeds. Each run is compared with the upset-free run of the same seed. A
@@ -142,21 +142,50 @@ cycle counts as a miss when both switch outputs are 1 and a command pin
 was at engage at each of the last ``F_c + 3`` edges (the rule above).
 Target: 0 misses, each miss printed with its flop, bit and cycle. Also
 reported: how many upsets were flagged (a fault latched), masked (no
-difference at the pins) or only turned a switch off.
+difference at the pins) or only turned a switch off. The campaign flips
+the RTL's flops; that synthesis keeps the per-channel twins apart (a
+merged twin would be one flop where the campaign flips two) is the
+redundancy check below.
+
+Redundancy check (make elab)
+============================
+
+``elab-redundancy-brake`` (``make elab``) runs a generic ``synth -flatten
+-noabc`` of ``rtl/brake/brake.f`` and asserts the flop count of every
+per-channel twin: for each channel, the two command synchronizers (2 flops
+each) and filters (1 level flop each), the discrepancy counter (28), the
+sequencer's state (2), pull-in counter (28) and switch (1), the readback
+age (28) and the test-pulse timer (28); the two fault latches (2) and
+both timing copies (324). A merge leaves fewer flops and fails the check.
+It exists because a merge of the two views' command synchronizers is a
+real single-upset miss that the RTL proofs and the RTL-flop campaign
+cannot see: one flip of the shared stage can stretch a command pulse
+shorter than the filter into one that passes in both views at once.
+Removing ``keep`` from ``cmn_sync`` (on a copy) makes the check fail on
+channel A's first synchronizer. The flow's own synthesis can merge where
+the generic one does not; its netlist is counted after ``make
+timing-brake`` (Interfaces, Timing).
 
 Proofs
 ======
 
 ``make formal`` (``formal/brake/*.sby``, harness
 ``formal/brake/brake_formal.sv``). Every prove is a k-induction
-(``mode prove``, smtbmc bitwuzla) on the whole block with the default CFG,
-with free bus requests in every cycle (so any register contents, lock and
-key traffic), free command, feedback and heartbeat pins and free resets;
-the proof starts in reset. Each property is one boolean expression over
-the present state and registered copies of the cycle before (the
-harness's own flops); the same properties are concurrent SVA in the RTL
+(``mode prove``, smtbmc bitwuzla) on the whole block, with free bus
+requests in every cycle (so any register contents, lock and key
+traffic), free command, feedback and heartbeat pins and free resets; the
+proof starts in reset. Each property is one boolean expression over the
+present state and registered copies of the cycle before (the harness's
+own flops); the same properties are concurrent SVA in the RTL
 (``brake``, ``brake_seq``, ``brake_fault``, ``brake_regs``) for the
-Verilator benches.
+Verilator benches. Each proof runs on the default CFG and again on
+``brake_formal_pkg::CFG_SMALL`` (``*_prove_small``: filters of one sample
+and the shortest times the CFG rules allow, the rules' edge). On
+CFG_SMALL the first release (both switches on) is 9 steps from reset, so
+the small proofs' basecase (depth 12) reaches it and a broken property
+ends in a counterexample; on the default CFG it is further than the
+induction depth, and a broken property may end undecided (which fails
+``make formal`` too).
 
 =============================== ===================================================
 proof                           property
@@ -182,13 +211,35 @@ proof                           property
                                 every shared flop that can reach a switch
                                 (heartbeat, HB_TIMEOUT, LOCK, reset synchronizer)
                                 takes a free value at every edge (Yosys
-                                ``abstract -state``): ``sw_b`` = 1 in t still
-                                implies ``release_B`` and not ``latch_B`` in t - 1,
-                                and ``sw_b`` is 0 when a command pin was at engage
-                                at the last ``cmd_filt + 3`` edges
+                                ``abstract -state``), and so does the accepted
+                                clear (``abstract -value``): ``sw_b`` = 1 in t
+                                still implies ``release_B`` and not ``latch_B`` in
+                                t - 1, ``sw_b`` is 0 when a command pin was at
+                                engage at the last ``cmd_filt + 3`` edges, latch B
+                                falls only after a clear with B's own view at
+                                engage, and B keeps its restart interlock (the
+                                ghost ``g_B`` as above): the per-latch engage gate
+                                is proved, not the register block's
 ``brake_upset_b_prove``         the same with channel B's flops free (its chop
                                 counters included): channel A's switch follows
-                                its own view and latch
+                                its own view and latch, and A's latch and restart
+                                interlock hold
+``brake_oneflip_prove``         one upset in the whole run at coil level: each of
+                                the block's 71 registers that can reach a switch
+                                has its own enable (``abstract -state -enable``)
+                                and may take any value at one edge; at most one
+                                enable is ever set (a superset of every one-bit
+                                flip). Both switches are never 1 together when a
+                                command pin was at engage at the last
+                                ``cmd_filt + 3`` edges, nor in the cycle after a
+                                latch was set. Helpers for the induction: each
+                                switch is 1 only after its own view at release
+                                with no fault, or right after its own register
+                                was the upset. Also: a sequencer in the unused
+                                state encoding is OFF at the next edge (rule 5).
+                                The script lists the registers by hand and fails
+                                if the block has a register the list misses or a
+                                name matches none
 ``brake_cover``                 on the smallest CFG the rules allow
                                 (``brake_formal_pkg::CFG_SMALL``), from reset
                                 through the bus and pins alone: a keyed clear with
@@ -202,34 +253,76 @@ The two upset proofs free far more than one bit: any values, in every
 cycle, in one channel and in all shared state at once. A single upset lies
 in channel A, in channel B or in shared state, so one of the two proofs
 covers it and the other channel's switch stays off while a command asks
-for engage in its view. Flops that reach no switch (STATUS, IRQ_EN, CAUSE,
-the interrupt and the bus response) are removed by the proof's
-elaboration because no property depends on them: they cannot affect a
-switch. A one-cycle flip of exactly one chosen bit is not modelled; the
-free-every-cycle form is stronger. The proofs read the RTL; whether the
-flow's synthesis keeps the per-channel twins apart is a netlist check
-(Architecture, Independence).
+for engage in its view. The one-flip proof states the requirement's own
+sentence directly at the coil. Flops that reach no switch (STATUS,
+IRQ_EN, CAUSE, the interrupt and the bus response) are removed by the
+proofs' elaboration because no property depends on them: they cannot
+affect a switch. The proofs read the RTL; whether synthesis keeps the
+per-channel twins apart is the redundancy check above.
 
-Proof figures (``make BUILD=... formal-<name>``, wall-clock on a shared
-machine):
+Proof figures (``make BUILD=... formal-<name>``, two side by side,
+wall-clock on a shared machine; all thirteen together took 106 s of CPU,
+100 s user and 6 s system):
 
-========================= ===== ====== =====
-proof                     depth result time
-========================= ===== ====== =====
-``brake_safety_prove``    10    PASS   4 s
-``brake_fault_prove``     4     PASS   2 s
-``brake_interlock_prove`` 4     PASS   2 s
-``brake_upset_a_prove``   10    PASS   4 s
-``brake_upset_b_prove``   10    PASS   5 s
-``brake_cover``           28    PASS   30 s (6 of 6 covers, steps 4 to 27)
-========================= ===== ====== =====
+=============================== ===== ====== =====
+proof                           depth result time
+=============================== ===== ====== =====
+``brake_safety_prove``          10    PASS   6 s
+``brake_safety_prove_small``    12    PASS   4 s
+``brake_fault_prove``           4     PASS   3 s
+``brake_fault_prove_small``     12    PASS   4 s
+``brake_interlock_prove``       4     PASS   3 s
+``brake_interlock_prove_small`` 12    PASS   4 s
+``brake_upset_a_prove``         10    PASS   5 s
+``brake_upset_a_prove_small``   12    PASS   6 s
+``brake_upset_b_prove``         10    PASS   7 s
+``brake_upset_b_prove_small``   12    PASS   7 s
+``brake_oneflip_prove``         12    PASS   16 s
+``brake_oneflip_prove_small``   12    PASS   11 s
+``brake_cover``                 28    PASS   27 s (6 of 6 covers)
+=============================== ===== ====== =====
 
-A check of the upset harness itself: freeing also channel B's view of
-command A in ``brake_upset_a_prove`` (a copy outside the repository)
-fails ``a_engage_pin_b_off`` at once, so the proof does depend on B's
-view.
+Checks of the proofs themselves, each a planted fault on a copy outside
+the repository:
+
+================================================ ==========================================
+planted fault                                    result
+================================================ ==========================================
+freeing also channel B's view of command A in    ``a_engage_pin_b_off`` fails at once
+``brake_upset_a_prove`` (an earlier check, not
+re-run on this harness)
+a latch clears on the keyed clear without its    ``brake_upset_a_prove`` and
+own view's engage (``else if (clear_i)``)        ``brake_upset_b_prove`` fail (a
+                                                 counterexample from reset, step 2);
+                                                 ``brake_interlock_prove`` still passes,
+                                                 as the register block gates the clear
+channel B's sequencer fed from A's view          ``brake_oneflip_prove`` (and ``_small``)
+                                                 and ``brake_upset_a_prove`` fail; with
+                                                 the helpers removed the coil property
+                                                 itself fails on CFG_SMALL at step 9
+the sequencer ignores the kill                   ``brake_safety_prove_small`` and
+                                                 ``brake_fault_prove_small`` fail at step
+                                                 9; ``brake_safety_prove`` ends undecided
+release = A or B in the command view             ``brake_safety_prove_small`` fails at
+                                                 step 9; ``brake_safety_prove`` ends
+                                                 undecided
+the unused sequencer state kept while ``go``     ``brake_oneflip_prove_small`` fails
+(the behaviour before rule 5 named it)           (``a_illegal_b_to_off``, step 2)
+================================================ ==========================================
 
 Measured figures
 ================
 
-The test figures are to be filled from ``make test`` runs.
+Figures of ``make test`` (to be filled from the runs of the benches on
+this RTL; the names are the benches' ``TARGET`` lines):
+
+- fault to both switches off, clocks, on every fault of the random runs:
+  to be filled (brake_top)
+- stuck-on switch detected within one test period (from the turn-on), and
+  the later-stick bound: to be filled (brake_top, brake_tpulse)
+- stuck-off switch and broken feedback wire within the settle time: to
+  be filled (brake_top, brake_readback)
+- switch edges exact to one clock against the model (release, pull-in
+  end, hold chop, test pulse, engage, fault): to be filled (brake_top)
+- upsets energizing the coil uncommanded, of how many draws; masked,
+  flagged, switch-off only, other: to be filled (brake_upset)

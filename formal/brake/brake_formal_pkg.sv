@@ -32,4 +32,11 @@ package brake_formal_pkg;
       hb_reset: 64
   };
 
+  // The one-flip proof: one upset enable per register of the block that can
+  // reach a switch (the list in its script). The two switch registers come
+  // first, as their flips need their own helper terms.
+  localparam int unsigned FLIP_N = 71;
+  localparam int unsigned FLIP_SW_A = 0;
+  localparam int unsigned FLIP_SW_B = 1;
+
 endpackage

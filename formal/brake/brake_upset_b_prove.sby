@@ -3,7 +3,9 @@
 # every shared flop takes a free value at every clock edge. Channel A's
 # switch is still on only after a cycle with its own view at release and its
 # own latch clear, and off once a command pin was at engage for cmd_filt + 3
-# edges: an upset there cannot energize the coil (k-induction).
+# edges: an upset there cannot energize the coil; with the clear free, the
+# intact channel's latch falls only with its own view at engage and its
+# switch keeps the restart interlock (k-induction).
 [options]
 mode prove
 depth 10
@@ -22,6 +24,9 @@ abstract -state -slice 1 w:u_dut.u_fault.latch_q
 # Shared flops.
 abstract -state w:u_dut.u_heartbeat.* w:u_dut.u_rst_sync.* w:u_dut.u_fault.cause_q
 abstract -state w:u_dut.u_regs.status_q w:u_dut.u_regs.irq_en_q w:u_dut.u_regs.irq_q w:u_dut.u_regs.lock_q w:u_dut.u_regs.hb_timeout_q w:u_dut.u_regs.rsp_valid_q w:u_dut.u_regs.rsp_error_q w:u_dut.u_regs.rsp_rdata_q
+# The accepted clear is free too: the intact channel's latch must fall only
+# on its own view's engage, whatever the register block lets through.
+abstract -value w:u_dut.clear
 # Paths are from the repository root, where make formal runs sby.
 [files]
 rtl/common/cmn_pkg.sv

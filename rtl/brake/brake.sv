@@ -29,7 +29,7 @@ module brake #(
   logic rst_sync_n;
 
   cmn_rst_sync #(
-      .STAGES(2)
+      .STAGES(brake_pkg::SYNC_STAGES)
   ) u_rst_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -39,24 +39,24 @@ module brake #(
   // -------------------------------------------------------------------------
   // Per-channel signals, index CH_A or CH_B
   // -------------------------------------------------------------------------
-  brake_pkg::timing_t    [NUM_CH-1:0]      timing;
-  logic                  [NUM_CH-1:0]      cmd_pins;
-  logic                  [NUM_CH-1:0]      fb_pins;
-  logic                  [NUM_CH-1:0][1:0] view;
-  logic                  [NUM_CH-1:0]      release_ch;
-  logic                  [NUM_CH-1:0]      engage_ch;
-  logic                  [NUM_CH-1:0]      disc_fault;
-  logic                  [NUM_CH-1:0]      kill;
-  logic                  [NUM_CH-1:0]      latch;
-  logic                  [NUM_CH-1:0]      tp_pulse;
-  logic                  [NUM_CH-1:0]      tp_fault;
-  logic                  [NUM_CH-1:0]      sw;
-  logic                  [NUM_CH-1:0]      chop;
-  logic                  [NUM_CH-1:0]      stable;
-  logic                  [NUM_CH-1:0]      run;
-  brake_pkg::seq_state_e [NUM_CH-1:0]      state;
-  logic                  [NUM_CH-1:0]      fb_filt;
-  logic                  [NUM_CH-1:0]      rb_fault;
+  brake_pkg::timing_t    [NUM_CH-1:0]             timing;
+  logic                  [NUM_CH-1:0]             cmd_pins;
+  logic                  [NUM_CH-1:0]             fb_pins;
+  logic                  [NUM_CH-1:0][NUM_CH-1:0] view;
+  logic                  [NUM_CH-1:0]             release_ch;
+  logic                  [NUM_CH-1:0]             engage_ch;
+  logic                  [NUM_CH-1:0]             disc_fault;
+  logic                  [NUM_CH-1:0]             kill;
+  logic                  [NUM_CH-1:0]             latch;
+  logic                  [NUM_CH-1:0]             tp_pulse;
+  logic                  [NUM_CH-1:0]             tp_fault;
+  logic                  [NUM_CH-1:0]             sw;
+  logic                  [NUM_CH-1:0]             chop;
+  logic                  [NUM_CH-1:0]             stable;
+  logic                  [NUM_CH-1:0]             run;
+  brake_pkg::seq_state_e [NUM_CH-1:0]             state;
+  logic                  [NUM_CH-1:0]             fb_filt;
+  logic                  [NUM_CH-1:0]             rb_fault;
 
   assign cmd_pins[CH_A] = cmd_a_i;
   assign cmd_pins[CH_B] = cmd_b_i;
@@ -128,15 +128,15 @@ module brake #(
   // -------------------------------------------------------------------------
   // Shared units: each can only turn switches off
   // -------------------------------------------------------------------------
-  logic                     hb_sync;
-  logic                     hb_fault;
-  brake_pkg::time_t         hb_timeout;
-  logic                     cfg_mismatch;
-  logic                     clear;
-  brake_pkg::cause_t        det_units;
-  brake_pkg::cause_t        det;
-  brake_pkg::cause_t        cause;
-  logic              [15:0] state_word;
+  logic                                       hb_sync;
+  logic                                       hb_fault;
+  brake_pkg::time_t                           hb_timeout;
+  logic                                       cfg_mismatch;
+  logic                                       clear;
+  brake_pkg::cause_t                          det_units;
+  brake_pkg::cause_t                          det;
+  brake_pkg::cause_t                          cause;
+  logic              [brake_pkg::STATE_W-1:0] state_word;
 
   brake_heartbeat u_heartbeat (
       .clk_i    (clk_i),

@@ -74,9 +74,14 @@ module brake_fault (
     ##1 $fell(latch_q[brake_pkg::CH_B]) |-> $past(clear_i && engage_i[brake_pkg::CH_B]))
   else $error("brake_fault: latch B cleared without a keyed clear at engage");
 
-  a_kill_covers_latch :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (kill_o & latch_q) == latch_q)
-  else $error("brake_fault: a latched channel is not killed");
+  // A set latch stays set through any command sequence until a keyed clear
+  // with its own view at engage.
+  for (genvar ch = 0; ch < brake_pkg::NUM_CH; ch++) begin : g_latch_check
+    a_latch_holds :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      latch_q[ch] && !(clear_i && engage_i[ch]) |=> latch_q[ch])
+    else $error("brake_fault: a latch fell without a keyed clear at engage");
+  end
   // verilog_format: on
 `endif
 

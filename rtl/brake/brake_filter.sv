@@ -10,6 +10,7 @@ module brake_filter #(
     output logic level_o
 );
 
+  localparam int unsigned LEN_MAX = (1 << brake_pkg::FILT_W) - 1;
   localparam brake_pkg::filt_t LAST = brake_pkg::filt_t'(LEN - 1);
 
   brake_pkg::filt_t run_q;
@@ -42,13 +43,13 @@ module brake_filter #(
 
   assign level_o = level_q;
 
-`ifndef SYNTHESIS
-  initial begin
-    a_len_range :
-    assert (LEN >= 1 && LEN <= 15)
-    else $fatal(1, "brake_filter: LEN must be 1 to 15");
+  // The run counter holds LEN - 1; a length outside its range stops
+  // elaboration in every tool, synthesis included.
+  if (LEN < 1 || LEN > LEN_MAX) begin : g_len_bad
+    $fatal(1, "brake_filter: LEN must be 1 to 15");
   end
 
+`ifndef SYNTHESIS
   // verilog_format: off
   // The run counter never passes the length; the output only takes the sample.
   a_run_bounded :

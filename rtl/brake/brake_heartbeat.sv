@@ -50,9 +50,34 @@ module brake_heartbeat (
   assert property (@(posedge clk_i) disable iff (!rst_ni) edge_seen |=> hcnt_q == '0)
   else $error("brake_heartbeat: timer not restarted by a toggle");
 
-  a_no_fault_on_edge :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) edge_seen |-> !fault_o)
-  else $error("brake_heartbeat: fault in a toggle cycle");
+  // verilog_format: on
+
+  // The heartbeat rule checked from cycle stamps, not from the counter:
+  // after an edge in cycle e, HB_TIMEOUT quiet cycles pass and e + HB + 1
+  // is a fault if it has no edge; reset counts as an edge in cycle -1.
+  // edge_at_q is the cycle after the last edge.
+  longint unsigned cycle_q;
+  longint unsigned edge_at_q;
+  logic            hb_seen_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_q   <= '0;
+      edge_at_q <= '0;
+      hb_seen_q <= 1'b0;
+    end else begin
+      cycle_q   <= cycle_q + 1'b1;
+      hb_seen_q <= hb_o;
+      if (hb_o != hb_seen_q) begin
+        edge_at_q <= cycle_q + 1'b1;
+      end
+    end
+  end
+
+  // verilog_format: off
+  a_fault_after_timeout :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fault_o == ((hb_o == hb_seen_q) && (cycle_q - edge_at_q >= 64'(timeout_i))))
+  else $error("brake_heartbeat: fault not exactly HB_TIMEOUT + 1 cycles after an edge");
   // verilog_format: on
 `endif
 

@@ -113,6 +113,7 @@ package brake_pkg;
   localparam int unsigned STATE_FB_B = 13;
   localparam int unsigned STATE_HB = 14;  // synchronized heartbeat
   localparam int unsigned STATE_LOCK = 15;
+  localparam int unsigned STATE_W = 16;  // width of the STATE word
 
   // Writable bits of the registers (reserved bits read 0).
   localparam cmn_pkg::bus_data_t TIME_WMASK = cmn_pkg::bus_data_t'(TIME_MAX);

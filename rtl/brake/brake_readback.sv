@@ -73,9 +73,36 @@ module brake_readback #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) change |-> !fault_o || settle_i == '0)
   else $error("brake_readback: compare in the cycle of a switch change");
 
-  a_fault_is_mismatch :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fault_o |-> fb_o != sw_i)
-  else $error("brake_readback: fault without a mismatch");
+  // verilog_format: on
+
+  // The readback rule checked from cycle stamps, not from the age counter:
+  // a switch value first seen in cycle c is compared from c + SETTLE_TIME
+  // on (in the hold chop at stable points only), and a mismatch then is a
+  // fault. Reset counts as a change to 0 in the first cycle.
+  longint unsigned cycle_q;
+  longint unsigned change_at_q;
+  longint unsigned held;
+  logic            sw_seen_q;
+  assign held = (sw_i != sw_seen_q) ? '0 : cycle_q - change_at_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_q     <= '0;
+      change_at_q <= '0;
+      sw_seen_q   <= 1'b0;
+    end else begin
+      cycle_q   <= cycle_q + 1'b1;
+      sw_seen_q <= sw_i;
+      if (sw_i != sw_seen_q) begin
+        change_at_q <= cycle_q;
+      end
+    end
+  end
+
+  // verilog_format: off
+  a_fault_by_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fault_o == ((held >= 64'(settle_i)) && (!chop_i || stable_i) && (fb_o != sw_i)))
+  else $error("brake_readback: fault not as the settle-time rule says");
   // verilog_format: on
 `endif
 

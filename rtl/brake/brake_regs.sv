@@ -6,24 +6,25 @@ module brake_regs #(
     parameter type reg_req_t = cmn_pkg::reg_req_t,
     parameter type reg_rsp_t = cmn_pkg::reg_rsp_t
 ) (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
-    input  reg_req_t                                   req_i,
-    output reg_rsp_t                                   rsp_o,
-    input  logic               [brake_pkg::NUM_CH-1:0] engage_i,
-    input  brake_pkg::cause_t                          det_i,
-    input  brake_pkg::cause_t                          cause_i,
-    input  logic               [                 15:0] state_i,
-    output brake_pkg::timing_t                         timing_a_o,
-    output brake_pkg::timing_t                         timing_b_o,
-    output brake_pkg::time_t                           hb_timeout_o,
-    output logic                                       cfg_mismatch_o,
-    output logic                                       clear_o,
-    output logic                                       irq_o
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  reg_req_t                                    req_i,
+    output reg_rsp_t                                    rsp_o,
+    input  logic               [ brake_pkg::NUM_CH-1:0] engage_i,
+    input  brake_pkg::cause_t                           det_i,
+    input  brake_pkg::cause_t                           cause_i,
+    input  logic               [brake_pkg::STATE_W-1:0] state_i,
+    output brake_pkg::timing_t                          timing_a_o,
+    output brake_pkg::timing_t                          timing_b_o,
+    output brake_pkg::time_t                            hb_timeout_o,
+    output logic                                        cfg_mismatch_o,
+    output logic                                        clear_o,
+    output logic                                        irq_o
 );
 
   localparam brake_pkg::timing_t TIMING_RESET = brake_pkg::timing_reset(CFG);
   localparam int unsigned WORD_LSB = 2;  // byte address bits below a word
+  localparam int unsigned BYTE_W = 8;  // bits under one write strobe
   localparam cmn_pkg::bus_strb_t ALL_STROBES = '1;
 
   typedef logic [cmn_pkg::BUS_ADDR_W-1:WORD_LSB] word_addr_t;
@@ -135,7 +136,7 @@ module brake_regs #(
 
   always_comb begin
     for (int unsigned byte_idx = 0; byte_idx < cmn_pkg::BUS_STRB_W; byte_idx++) begin
-      strobe_bits[byte_idx*8+:8] = {8{wstrb[byte_idx]}};
+      strobe_bits[byte_idx*BYTE_W+:BYTE_W] = {BYTE_W{wstrb[byte_idx]}};
     end
   end
   // Bits written as 1 under a strobe: the write-one-to-clear and set bits.
@@ -310,13 +311,13 @@ module brake_regs #(
     rsp_o.error = rsp_error_q;
   end
 
-`ifndef SYNTHESIS
-  initial begin
-    a_cfg_ok :
-    assert (brake_pkg::brake_cfg_ok(CFG))
-    else $fatal(1, "brake_regs: CFG breaks the rules of brake_pkg::brake_cfg_ok");
+  // A CFG that breaks the safety-floor rules stops elaboration in every
+  // tool, synthesis included: the flow never builds such a block.
+  if (!brake_pkg::brake_cfg_ok(CFG)) begin : g_cfg_bad
+    $fatal(1, "brake_regs: CFG breaks the rules of brake_pkg::brake_cfg_ok");
   end
 
+`ifndef SYNTHESIS
   // verilog_format: off
   a_response_follows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -40,14 +40,23 @@ module brake_seq #(
   assign in_hold   = (state_q == brake_pkg::SEQ_HOLD);
   assign run_o     = in_pullin || in_hold;
 
+  // The unused encoding (an upset) leads to off, never to a stuck state:
+  // the switch stays off and a release still present starts a new pull-in.
   always_comb begin
-    state_d = state_q;
-    if (!go) begin
-      state_d = brake_pkg::SEQ_OFF;
-    end else if (state_q == brake_pkg::SEQ_OFF) begin
-      state_d = brake_pkg::SEQ_PULLIN;
-    end else if (in_pullin && ({1'b0, pcnt_q} + 1'b1 >= {1'b0, pullin_i})) begin
-      state_d = brake_pkg::SEQ_HOLD;
+    state_d = brake_pkg::SEQ_OFF;
+    if (go) begin
+      case (state_q)
+        brake_pkg::SEQ_OFF: state_d = brake_pkg::SEQ_PULLIN;
+        brake_pkg::SEQ_PULLIN: begin
+          if ({1'b0, pcnt_q} + 1'b1 >= {1'b0, pullin_i}) begin
+            state_d = brake_pkg::SEQ_HOLD;
+          end else begin
+            state_d = brake_pkg::SEQ_PULLIN;
+          end
+        end
+        brake_pkg::SEQ_HOLD: state_d = brake_pkg::SEQ_HOLD;
+        default: state_d = brake_pkg::SEQ_OFF;
+      endcase
     end
   end
 

@@ -61,18 +61,57 @@ module brake_tpulse #(
     end
   end
 
-  assign pulse_o = run_i && (wide_t'(tcnt_q) >= start) && (wide_t'(tcnt_q) < start + wide_t'(width_i));
+  assign pulse_o = run_i && (wide_t'(tcnt_q) >= start) &&
+      (wide_t'(tcnt_q) < start + wide_t'(width_i));
   assign fault_o = run_i && pend_q && at_check && fb_i && !fell_q;
 
 `ifndef SYNTHESIS
-  // verilog_format: off
-  a_no_pulse_when_engaged :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !run_i |-> !pulse_o && !fault_o)
-  else $error("brake_tpulse: pulse or check while not released");
+  // The test-pulse rule checked from its own decode of TP_PERIOD, not from
+  // pend and fell: a fault only in the check cycle with the feedback high;
+  // and after a start that opened a clean window (engaged or a check since
+  // the last TP_PERIOD change) with TP_PERIOD unchanged since, the check
+  // cycle is a fault exactly when the feedback was never seen low from
+  // start + 1 to the check.
+  wide_t rule_start;
+  wide_t rule_check;
+  logic  low_seen_q;
+  logic  armed_q;
+  logic  clean_q;
+  wide_t period_q;
+  assign rule_start = SLOT ? (wide_t'(period_i) >> 2) + (wide_t'(period_i) >> 1) :
+      (wide_t'(period_i) >> 2);
+  assign rule_check = SLOT ? wide_t'(period_i) - 1'b1 : (wide_t'(period_i) >> 1) - 1'b1;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_seen_q <= 1'b0;
+      armed_q    <= 1'b0;
+      clean_q    <= 1'b1;
+      period_q   <= '0;
+    end else begin
+      period_q <= wide_t'(period_i);
+      clean_q <= !run_i || (wide_t'(tcnt_q) == rule_check) ||
+          (clean_q && (wide_t'(period_i) == period_q));
+      if (wide_t'(tcnt_q) == rule_start) begin
+        low_seen_q <= 1'b0;
+        armed_q    <= run_i && clean_q && (wide_t'(period_i) == period_q);
+      end else begin
+        low_seen_q <= low_seen_q || !fb_i;
+        armed_q    <= armed_q && run_i && (wide_t'(period_i) == period_q);
+      end
+    end
+  end
 
-  a_fault_only_when_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fault_o |-> pend_q && !fell_q)
-  else $error("brake_tpulse: check fault without a pending pulse");
+  // verilog_format: off
+  a_fault_only_at_check :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fault_o |-> run_i && (wide_t'(tcnt_q) == rule_check) && fb_i)
+  else $error("brake_tpulse: test-pulse fault outside the check cycle or with the feedback low");
+
+  a_check_by_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    run_i && armed_q && (wide_t'(period_i) == period_q) && (wide_t'(tcnt_q) == rule_check)
+    |-> fault_o == (fb_i && !low_seen_q))
+  else $error("brake_tpulse: check cycle verdict differs from the feedback seen since the start");
   // verilog_format: on
 `endif
 
