@@ -460,6 +460,15 @@ sys_ok``. Consequences, exact in bus edges:
   reset, ``STATE.BUSY`` reads 1 and a write to a watchdog-domain or
   lockable register answers a bus error (Registers, Bus errors).
 
+The two windows are exact in simulation and at the release. The
+assertion is asynchronous: in silicon the registers' synchronized reset
+may fall close enough to an edge that ``u_sys_sync``'s first stage takes
+it one edge later, so ``sys_ok`` may fall at the third edge and a request
+in the third cycle of a system reset may also be sent. ``u_sys_sync`` is
+cleared by the power-on reset as the bus clock's reset synchronizer
+(``u_bus_por_rst``) gives it; the pins cannot tell that from the raw
+``por_ni``.
+
 ``rst_req_o`` is 0 during the power-on reset.
 
 Crossing rules and the CDC check

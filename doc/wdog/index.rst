@@ -69,27 +69,27 @@ measures each figure; a figure not yet measured says so.
 ============================= ============================================ ===================================
 target                        required                                     measured
 ============================= ============================================ ===================================
-violation response            ``rst_req_o`` high within 2 watchdog clocks  worst 1 watchdog clock over 1,219
-                              of the violating event (this design: the     violations in the 16 passing runs
+violation response            ``rst_req_o`` high within 2 watchdog clocks  worst 1 watchdog clock over 6,083
+                              of the violating event (this design: the     violations in the random runs
                               next clock)                                  (``make test``, bench
-                                                                           ``wdog_top``; 11 runs fail, see
-                                                                           Verification); proved for any
+                                                                           ``wdog_top``); proved for any
                                                                            crossing input
                                                                            (``formal-wdog_core_prove``)
-service crossing              at most 4 watchdog clocks from the second    worst 3 watchdog clocks over 980
-                              key's write to the watchdog domain (this     services in the same runs; 3 in
-                              design: 3, or 4 with a late synchronizer)    every command of the unit bench
-                                                                           (bench ``wdog_cmd_cdc``); the late
-                                                                           case (4) is not simulated
-counter readback              never torn: every value read equals a value  0 torn of 10,714 COUNT reads in the
-                              the counter held (COUNT reads 0 until the    same runs, none older than the
-                              first snapshot after power-on)               bound (bench ``wdog_top``)
+service crossing              at most 4 watchdog clocks from the second    worst 3 watchdog clocks over 5,175
+                              key's write to the watchdog domain (this     services (``make test``, bench
+                              design: 3, or 4 with a late synchronizer)    ``wdog_top``); 3 in every command
+                                                                           of the unit bench (bench
+                                                                           ``wdog_cmd_cdc``); the late case
+                                                                           (4) is not simulated
+counter readback              never torn: every value read equals a value  0 torn of 49,508 COUNT reads, none
+                              the counter held (COUNT reads 0 until the    older than the bound (``make
+                              first snapshot after power-on)               test``, bench ``wdog_top``)
 structural CDC check          every flop with the other domain in its      ``make elab`` (``elab-wdog-cdc``),
                               input cone is a synchronizer's first stage   see Verification
                               or a listed handshake-enable register; a
                               direct crossing on a copy fails the check
 clocks                        400 MHz bus and 50 MHz watchdog on ASAP7,    met before placement: worst setup
-                              pre-placement timing with no negative slack  slack +1,013.0 ps at WC on data
+                              pre-placement timing with no negative slack  slack +974.3 ps at WC on data
                                                                            pins, crossings within their
                                                                            2,500 ps bound
                                                                            (``make timing-wdog``); not

@@ -116,6 +116,10 @@ bus clock stops while enabled           BCLK violation after ``CFG.bclk_timeout`
 a config write while locked; any        bus error, nothing changes
 watchdog-domain write while busy
 RESP written below the floor            reads ``CFG.resp_len_min``
+a request in cycle 1, 2 or 3 of a       no response; sent in cycles 1 and 2, not
+system reset                            in cycle 3 (Architecture, Resets)
+``STATE`` read and writes in the first  ``BUSY`` 1, 1, then 0; writes in cycles 1
+cycles after a system reset release     and 2 answer an error, in cycle 3 taken
 ======================================= ============================================
 
 Proofs
@@ -218,23 +222,24 @@ ends (``a_request_left``), an expiry lost when it meets a take
 (``a_cause_recorded``), the inverted counter copy counting by two
 (``a_copies_agree``).
 
-Benches (``make test``, the run lists of ``tests/cases/wdog_*.runs`` as
-they stand at the time of writing, RTL with the reset-crossing gate, the
-doubled enable and the lock-while-busy rule): wdog_counter 3 of 3 runs
-pass, wdog_key 2 of 2, wdog_cmd_cdc 5 of 5 (capture 3 watchdog clocks
-after the write for every command, allowed 3 to 4), wdog_snap_cdc 5 of 5
-(mirror load and next take 3 clocks after their toggle, allowed 3 to 4),
-wdog_top 16 of 27: in the passing runs the violation response is worst 1
-watchdog clock over 1,219 violations, the service crossing worst 3
-watchdog clocks over 980 services, 0 torn of 10,714 counter reads. The
-11 failing runs (random seeds 1 to 4, 11, 12, 14 to 18) fail on the two
-reset windows of Architecture, Resets, which the bench's model does not
-follow yet: ``STATE.BUSY`` reads 1 in the first two bus cycles after a
-system reset, and a request in the first two cycles of a system reset is
-still sent; no other difference was seen. ``make coverage`` (target
+Benches (``make test``, the run lists of ``tests/cases/wdog_*.runs``):
+wdog_counter 3 of 3 runs pass, wdog_key 2 of 2, wdog_cmd_cdc 5 of 5
+(capture 3 watchdog clocks after the write for every command, allowed 3
+to 4), wdog_snap_cdc 5 of 5 (mirror load and next take 3 clocks after
+their toggle, allowed 3 to 4), wdog_top 31 of 31. Over the 15 wdog_top
+runs that print them (the random runs and ``+test=all``): violation
+response worst 1 watchdog clock over 6,083 violations; service crossing
+worst 3 watchdog clocks over 5,175 services; 49,508 COUNT reads, 0 torn
+and 0 older than the age bound (44,822 of them age-checked). Command
+capture over all 31 runs: 13,189 launched, 13,187 arrived (two lost to a
+power-on reset in flight), every one exactly 3 clocks after its write.
+The directed runs ``sysrst_first_cycles`` and ``sysrst_release_busy``
+check the two windows of Architecture, Resets at the pins: a request in
+the first two cycles of a system reset is sent and one in the third is
+not; ``STATE.BUSY`` reads 1 in the first two bus cycles after the
+release and a write there answers an error. ``make coverage`` (target
 ``coverage-wdog``): lines 100.0% (225 of 225), branches 100.0% (198 of
-198) of ``rtl/wdog``, covergroup bins 34 of 34, with the same 11 runs
-failing.
+198) of ``rtl/wdog``, covergroup bins 34 of 34, 46 of 46 runs pass.
 
 Not simulated: a synchronizer's first stage resolving one edge late, so
 the upper ends of the latency ranges (4 clocks) are accepted by the
@@ -247,23 +252,23 @@ unbuffered before placement, so data pins are the figure):
 ======================================================= =============================
 figure                                                  value
 ======================================================= =============================
-worst setup slack at WC, data pins                      +1,013.0 ps (1,453.0 ps
+worst setup slack at WC, data pins                      +974.3 ps (1,487.0 ps
                                                         arrival): ``reg_req_i`` to
                                                         the command channel's
-                                                        ``req_q`` and ``cmd_q``
-every check: WC setup                                   +1,012.5 ps
+                                                        ``cmd_q``
+every check: WC setup                                   +974.3 ps
 every check: BC hold                                    +30.8 ps
-crossings, bus to watchdog (datapath-only bound         worst +2,311.4 ps
-2,500 ps)                                               (``cmd_q`` to ``cmd_cap_q``)
-crossings, watchdog to bus (same bound)                 worst +2,311.8 ps
-                                                        (``snap_q`` to ``mirror_q``)
+crossings, both ways (bound 2,500 ps)                   within the every-check figure
+                                                        above (an earlier hand query
+                                                        gave +2,311 ps each way)
 hold between the clocks                                 not checked (no path, by the
                                                         SDC)
 ======================================================= =============================
 
-The crossing figures come from ``report_checks`` between the two clocks on
-the same floorplan database with the flow's SDC. The run predates the
-reset-crossing gate (``u_sys_sync``, one more input to BUSY), the doubled
-enable and the lock-while-busy rule: a few gates and three flops; it was
-not repeated. Not run: placement, clock tree, routing and sign-off at both
-corners.
+The table is from ``make timing-wdog`` on the RTL as it stands. The
+crossings are timed paths of the SDC (``set_max_delay``), so the
+every-check figure bounds them; the +2,311 ps per direction came from a
+``report_checks`` between the two clocks on an earlier floorplan, before
+the reset-crossing gate, the doubled enable and the lock-while-busy rule,
+and was not repeated. Not run: placement, clock tree, routing and sign-off
+at both corners.
