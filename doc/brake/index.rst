@@ -55,42 +55,43 @@ Targets
 The requirement's figures. The measured column names the make target that
 measured each figure.
 
-========================== ============================================= =====================
+========================== ============================================= ==================================
 target                     required                                      measured
-========================== ============================================= =====================
-fault to both switches off at most 2 clocks from the detection cycle,    1 clock by design,
-                           on every fault of the random runs             proved
-                                                                         (``brake_fault_prove``);
-                                                                         tests: to be filled
-                                                                         (``make test``)
-stuck-on switch            detected within one test period               to be filled
-                                                                         (``make test``)
-stuck-off switch, broken   detected within the settle time               to be filled
-feedback wire                                                            (``make test``)
-no release without both    asserted in every cycle of every test;        proved by k-induction
-commands                   proved by k-induction for any register        (``brake_safety_prove``
-                           contents and inputs                           and ``_small``, ``make
-                                                                         formal``); tests: to be
-                                                                         filled
-one upset never energizes  0 cycles with both switches on while a        campaign: to be filled
-the coil uncommanded       command is at engage, over every flop bit at  (``make test``, bench
-                           several workload points or at least 2,000     brake_upset); proved
-                           draws on fixed seeds, misses printed; a       at coil level with one
-                           proof where the solver manages it             free upset of any
-                                                                         register
-                                                                         (``brake_oneflip_prove``
-                                                                         and ``_small``, RTL),
-                                                                         and per channel with
-                                                                         its and all shared
-                                                                         flops free (the upset
+========================== ============================================= ==================================
+fault to both switches off at most 2 clocks from the detection cycle, on 1 clock by design, proved
+                           every fault of the random runs                (``brake_fault_prove``); worst 1
+                                                                         clock over 257,146 detections in
+                                                                         the random runs (``make test``,
+                                                                         bench brake_top)
+stuck-on switch            detected within one test period               39 of 39 switches stuck from the
+                                                                         turn-on found within one period; a
+                                                                         later stick within T + (check -
+                                                                         start), Architecture rule 11
+                                                                         (``make test``, bench brake_top)
+stuck-off switch, broken   detected within the settle time               25 of 25 exactly SETTLE_TIME after
+feedback wire                                                            the turn-on (``make test``, bench
+                                                                         brake_top)
+no release without both    asserted in every cycle of every test; proved 0 of 1,286,560 cycles
+commands                   by k-induction for any register contents and  (``make test``, bench brake_top);
+                           inputs                                        proved by k-induction
+                                                                         (``brake_safety_prove`` and
+                                                                         ``_small``, ``make formal``)
+one upset never energizes  0 cycles with both switches on while a        0 of 6,048 upsets, every flop bit
+the coil uncommanded       command is at engage, over every flop bit at  at 8 workload points
+                           several workload points or at least 2,000     (``make test``, bench
+                           draws on fixed seeds, misses printed; a proof brake_upset); proved at coil level
+                           where the solver manages it                   with one free upset of any
+                                                                         register (``brake_oneflip_prove``
+                                                                         and ``_small``, RTL), and per
+                                                                         channel with its own and all
+                                                                         shared flops free (the upset
                                                                          proofs)
-discrepancy, settle,       exact to one clock against the model          to be filled
-pull-in, hold duty,                                                      (``make test``)
-heartbeat times
-clock                      400 MHz on ASAP7, pre-placement timing with   met before placement:
-                           no negative slack                             worst setup slack
-                                                                         +803.4 ps at WC on
-                                                                         data pins (``make
-                                                                         timing-brake``); not
+discrepancy, settle,       exact to one clock against the model          every switch edge (3,220) and
+pull-in, hold duty,                                                      every ``fault_o`` rise (227, by
+heartbeat times                                                          cause) at the model's cycle
+                                                                         (``make test``, bench brake_top)
+clock                      400 MHz on ASAP7, pre-placement timing with   met before placement: worst setup
+                           no negative slack                             slack +803.4 ps at WC on data pins
+                                                                         (``make timing-brake``); not
                                                                          placed or routed
-========================== ============================================= =====================
+========================== ============================================= ==================================

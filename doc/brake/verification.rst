@@ -313,16 +313,24 @@ the unused sequencer state kept while ``go``     ``brake_oneflip_prove_small`` f
 Measured figures
 ================
 
-Figures of ``make test`` (to be filled from the runs of the benches on
-this RTL; the names are the benches' ``TARGET`` lines):
+Figures of ``make test`` on this RTL, summed over the six random runs of
+brake_top (the benches' ``TARGET`` lines):
 
-- fault to both switches off, clocks, on every fault of the random runs:
-  to be filled (brake_top)
-- stuck-on switch detected within one test period (from the turn-on), and
-  the later-stick bound: to be filled (brake_top, brake_tpulse)
-- stuck-off switch and broken feedback wire within the settle time: to
-  be filled (brake_top, brake_readback)
-- switch edges exact to one clock against the model (release, pull-in
-  end, hold chop, test pulse, engage, fault): to be filled (brake_top)
-- upsets energizing the coil uncommanded, of how many draws; masked,
-  flagged, switch-off only, other: to be filled (brake_upset)
+- fault to both switches off: worst 1 clock over 257,146 detections (128
+  of them with a switch on) (brake_top);
+- no release without both commands: 0 of 1,286,560 cycles (400,512 with
+  both switches on) (brake_top);
+- stuck-on switch stuck from its turn-on: 39 of 39 found within one test
+  period, 37 of them by the test pulse's check at r + H (A) or r + T (B);
+  a switch stuck later in a release: found within T + (check - start), 0
+  beyond it (brake_top, directed run ``stuck_late``; brake_tpulse);
+- stuck-off switch and broken feedback wire: 25 of 25 exactly SETTLE_TIME
+  after the turn-on (brake_top; brake_readback);
+- switch edges at the model's cycle: release 602/602, pull-in end
+  170/170, hold chop 824/824, test pulse 1,110/1,110, engage 276/276,
+  fault 238/238; ``fault_o`` rises at the model's cycle by first cause:
+  disc_a 59, rb_a 52, rb_b 50, tp_a 13, tp_b 27, hb 26, all equal
+  (brake_top);
+- upsets energizing the coil uncommanded: 0 of 6,048 (every one of the 756
+  flop bits at 8 workload points); masked 3,159, fault latched 2,638,
+  only a switch turned off 53, other pin difference 198 (brake_upset).
