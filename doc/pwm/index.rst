@@ -92,8 +92,15 @@ coverage                90% of lines and branches, every exclusion    lines 335 
 mutants                 20 one-line faults, each killed or, at most   19 killed, 1 waived as equivalent
                         2, waived as equivalent with a reason         (proved by eqy), 0 survived
                                                                       (``make mutants``)
-clock                   400 MHz on ASAP7, pre-placement timing met    met before placement: worst setup
-                        at the slow corner                            slack +759.1 ps at WC on data pins
-                                                                      (``make timing-pwm``); not placed
-                                                                      or routed
+clock                   400 MHz on ASAP7 at both corners, routed, no  met after routing: 5,429 nets
+                        DRC, no negative setup or hold slack          routed, 0 router DRC violations,
+                                                                      worst setup slack +647.6 ps at WC
+                                                                      and +911.0 ps at BC, worst hold
+                                                                      slack +59.4 ps at WC and +26.2 ps
+                                                                      at BC; 5,773 cells, 709.5 um2
+                                                                      (``make pnr-pwm``)
+netlist                 the flow's netlist passes a top-level test    replay of a pwm_top run: 184,236
+                        and starts from X with every output known     pin compares, 0 differences; from
+                                                                      unknown values every output known
+                                                                      (``make pnr-pwm``)
 ======================= ============================================= =====================================

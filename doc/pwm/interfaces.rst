@@ -171,6 +171,12 @@ every check: WC setup (worst: reset recovery)           +260.0 ps
 every check: BC hold                                    +30.8 ps
 ======================================================= =============================
 
+Routed (``make pnr-pwm``, through detailed route and the flow's final
+report, both corners with extracted parasitics): 5,773 cells, 709.5 um2,
+48.8% utilisation; every one of 5,429 nets routed with 0 router DRC
+violations; worst setup slack +647.6 ps at WC and +911.0 ps at BC, worst
+hold slack +59.4 ps at WC and +26.2 ps at BC, TNS 0.
+
 The asynchronous trip gate, routed (``make pnr-pwm``, which reads the
 bound from the flow's SDC and times every trip pin to PWM pin path with
 the extracted parasitics): worst 193.9 ps at WC and 89.0 ps at BC, pin to

@@ -467,6 +467,22 @@ allowed unhit. The fewest hits: the per-input trip bins of inputs 2 to 7
 (pwm_top_wide only), 157 to 1,187 each; a phase load at 0 in up-down
 mode, 283; every bin hit at least 157 times.
 
+Netlist tests
+=============
+
+``make pnr-pwm`` ends with ``netlist-pwm`` (alone: ``make netlist-pwm
+GL_NETLIST=<netlist>``), on the flow's synthesized netlist of the default
+CFG. Replay: a pwm_top run (``+seed=3 +programs=10 +ops=400``, 30,707
+cycles with trips of both kinds, asynchronous blanking and 48 resets)
+recorded at the pins of the RTL is replayed against the netlist flattened
+with the cells' Liberty functions (Verilator): 184,236 pin compares, 0
+differences. From unknown values (Icarus with the platform's cell
+models): every side is off at the asynchronous reset with no clock edge
+and every output is known from then on (1,489 of 1,489 checks); channel 0
+(period 100, CMPA 40, dead time 8) has its high side on 320 and its low
+side on 520 cycles in 10 periods, hand values from this specification,
+and ``trip_i[0]`` with the clock stopped turns every side off.
+
 Mutants
 =======
 

@@ -475,6 +475,22 @@ qualification (the proof takes the index reset as free, a superset of
 what ``qei_index`` sends), the compare, the velocity units and the
 registers; they are covered by simulation only.
 
+Netlist tests
+=============
+
+``make pnr-qei`` ends with ``netlist-qei`` (alone: ``make netlist-qei
+GL_NETLIST=<netlist>``), on the flow's synthesized netlist of the default
+CFG. Replay: a qei_top run (``+test=random +seed=5 +cycles=30000``, 31,432
+cycles, three resets in operation) recorded at the pins of the RTL in the
+default CFG is replayed against the netlist flattened with the cells'
+Liberty functions (Verilator): 94,293 pin compares, 0 differences. From
+unknown values (Icarus with the platform's cell models): every output is
+known from the asynchronous reset on (226 of 226 checks), and ID, POS, an
+unmapped read, four x4 counts and one 3-cycle ``cmp_o`` pulse equal hand
+values from this specification. The recorded copy runs the default CFG,
+not the bench's test CFG, so its expected values are the RTL's, not the
+model's.
+
 Mutants
 =======
 
