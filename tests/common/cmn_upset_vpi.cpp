@@ -1,6 +1,7 @@
-// VPI access for the upset campaigns of the companion blocks: flop
-// variables opened by hierarchical name, one bit flipped between two edges,
-// and sets of variables recorded per cycle and restored or compared later.
+// VPI access for the upset campaigns of echo_check and the companion
+// blocks: flop variables opened by hierarchical name, one bit flipped
+// between two edges, and sets of variables recorded per cycle and restored
+// or compared later.
 #include <svdpi.h>
 #include <vpi_user.h>
 

@@ -1,40 +1,40 @@
-// Upset campaign of echo_check: VPI access, the flop population made from
-// the synthesis with the specification's exclusions, the classes of the
-// upset policy and the tally per unit.
+// Upset campaign of echo_check: VPI access (the shared cmn_upset_vpi.cpp),
+// the flop population made from the synthesis with the specification's
+// exclusions, the classes of the upset policy and the tally per unit.
 package ec_upset_pkg;
 
   // ---------------------------------------------------------------------------
-  // VPI access (ec_upset_vpi.cpp)
+  // VPI access (tests/common/cmn_upset_vpi.cpp)
   // ---------------------------------------------------------------------------
-  import "DPI-C" function int ec_vpi_open(input string name);
-  import "DPI-C" function int ec_vpi_size(input int id);
-  import "DPI-C" function int ec_vpi_bit(
+  import "DPI-C" function int cmn_upset_open(input string name);
+  import "DPI-C" function int cmn_upset_size(input int id);
+  import "DPI-C" function int cmn_upset_bit(
     input int id,
     input int bit_index
   );
-  import "DPI-C" function void ec_vpi_flip(
+  import "DPI-C" function void cmn_upset_flip(
     input int id,
     input int bit_index
   );
-  import "DPI-C" function int ec_vpi_new_set();
-  import "DPI-C" function void ec_vpi_add(
+  import "DPI-C" function int cmn_upset_new_set();
+  import "DPI-C" function void cmn_upset_add(
     input int set,
     input int id
   );
-  import "DPI-C" function void ec_vpi_clear(input int set);
-  import "DPI-C" function void ec_vpi_record(
+  import "DPI-C" function void cmn_upset_clear(input int set);
+  import "DPI-C" function void cmn_upset_record(
     input int set,
     input int slot
   );
-  import "DPI-C" function int ec_vpi_first_diff(
+  import "DPI-C" function int cmn_upset_first_diff(
     input int set,
     input int slot
   );
-  import "DPI-C" function void ec_vpi_restore(
+  import "DPI-C" function void cmn_upset_restore(
     input int set,
     input int slot
   );
-  import "DPI-C" function string ec_vpi_exe_dir();
+  import "DPI-C" function string cmn_upset_exe_dir();
 
   localparam string DUT_SCOPE = "tb_echo_check_upset.dut.";
 
@@ -130,11 +130,11 @@ package ec_upset_pkg;
     local function int open_var(string name);
       int id;
       if (var_ids.exists(name)) return var_ids[name];
-      id = ec_vpi_open({DUT_SCOPE, name});
+      id = cmn_upset_open({DUT_SCOPE, name});
       if (id < 0) problems.push_back($sformatf("listed flop %s cannot be reached by name", name));
       var_ids[name] = id;
       if (id >= 0) begin
-        ec_vpi_add(full_set, id);
+        cmn_upset_add(full_set, id);
         full_names.push_back(name);
       end
       return id;
@@ -145,7 +145,7 @@ package ec_upset_pkg;
         problems.push_back($sformatf("architectural state %s is not in the flop list", name));
         return;
       end
-      ec_vpi_add(arch_set, var_ids[name]);
+      cmn_upset_add(arch_set, var_ids[name]);
       arch_names.push_back(name);
     endfunction
 
@@ -158,8 +158,8 @@ package ec_upset_pkg;
       int bit_index;
       string reason;
       int id;
-      full_set = ec_vpi_new_set();
-      arch_set = ec_vpi_new_set();
+      full_set = cmn_upset_new_set();
+      arch_set = cmn_upset_new_set();
       listed_bits = 0;
       fd = $fopen(path, "r");
       if (fd == 0) begin
@@ -176,10 +176,10 @@ package ec_upset_pkg;
         end
         listed_bits++;
         id = open_var(name);
-        if (id >= 0 && bit_index >= ec_vpi_size(id))
+        if (id >= 0 && bit_index >= cmn_upset_size(id))
           problems.push_back(
               $sformatf(
-              "listed bit %0d of %s is beyond its %0d bits", bit_index, name, ec_vpi_size(id)));
+              "listed bit %0d of %s is beyond its %0d bits", bit_index, name, cmn_upset_size(id)));
         reason = exclusion_of(name, bit_index);
         if (reason != "") begin
           if (excluded.exists(reason)) excluded[reason]++;

@@ -7,5 +7,5 @@ tests/echo_check/top/ec_top_if.sv
 tests/echo_check/top/ec_top_pkg.sv
 tests/echo_check/upset/ec_upset_pkg.sv
 tests/echo_check/upset/tb_echo_check_upset.sv
-tests/echo_check/upset/ec_upset_vpi.cpp
+tests/common/cmn_upset_vpi.cpp
 --top-module tb_echo_check_upset

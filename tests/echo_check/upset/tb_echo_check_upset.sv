@@ -109,9 +109,9 @@ module tb_echo_check_upset;
     rec_started.delete();
     rec_switching.delete();
     rec_phase.delete();
-    ec_vpi_clear(pop.full_set);
-    ec_vpi_clear(pop.arch_set);
-    ec_vpi_clear(store_set);
+    cmn_upset_clear(pop.full_set);
+    cmn_upset_clear(pop.arch_set);
+    cmn_upset_clear(store_set);
     env = new(tif, seed, $sformatf("upset workload seed %0d", seed));
     rnd = new(env, seed, knobs);
     rec_edges = 0;
@@ -121,7 +121,7 @@ module tb_echo_check_upset;
     // edges. The store keeps whatever it holds (no reset): it is recorded
     // here and restored for the control replay from reset.
     @(negedge clk);
-    ec_vpi_record(store_set, 0);
+    cmn_upset_record(store_set, 0);
     fork
       begin : recorder
         while (recording) begin
@@ -133,9 +133,9 @@ module tb_echo_check_upset;
           rec_phase.push_back(env.model.sw_state.name());
           @(negedge clk);
           rec_pins.push_back(sample_pins());
-          ec_vpi_record(pop.full_set, rec_edges);
+          cmn_upset_record(pop.full_set, rec_edges);
           // The architectural state of the last recorded cycle.
-          ec_vpi_record(pop.arch_set, 0);
+          cmn_upset_record(pop.arch_set, 0);
           rec_edges++;
         end
       end
@@ -209,7 +209,7 @@ module tb_echo_check_upset;
     tif.rst_ni = 1'b0;
     drive('{cfg_req: '0, prog_req: '0, in_vec: '0});
     @(negedge clk);
-    ec_vpi_restore(store_set, 0);
+    cmn_upset_restore(store_set, 0);
     drive(rec_in[0]);
     #2;
     tif.rst_ni = rec_rst[0];
@@ -219,7 +219,7 @@ module tb_echo_check_upset;
       // The reset level each edge saw; the power-on reset is released
       // between edges, as the top bench's driver does it.
       if (p + 1 < rec_len) tif.rst_ni = rec_rst[p+1];
-      diff = ec_vpi_first_diff(pop.full_set, p);
+      diff = cmn_upset_first_diff(pop.full_set, p);
       if ((sample_pins() !== rec_pins[p] || diff >= 0) && first_bad < 0) begin
         first_bad = p;
         error($sformatf(
@@ -243,7 +243,7 @@ module tb_echo_check_upset;
     #1;
     drive(rec_in[p]);
     tif.rst_ni = 1'b1;
-    ec_vpi_restore(pop.full_set, p);
+    cmn_upset_restore(pop.full_set, p);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -308,10 +308,10 @@ module tb_echo_check_upset;
     decided = 1'b0;
     restore_cycle(p);
     if (flip) begin
-      bit_before = ec_vpi_bit(tgt.var_id, tgt.bit_index);
-      ec_vpi_flip(tgt.var_id, tgt.bit_index);
+      bit_before = cmn_upset_bit(tgt.var_id, tgt.bit_index);
+      cmn_upset_flip(tgt.var_id, tgt.bit_index);
       checks++;
-      if (ec_vpi_bit(tgt.var_id, tgt.bit_index) == bit_before) begin
+      if (cmn_upset_bit(tgt.var_id, tgt.bit_index) == bit_before) begin
         error($sformatf(
               "upset of %s bit %0d in cycle %0d could not be applied", tgt.name, tgt.bit_index, p));
         r.cls = NUM_CLASSES;
@@ -325,7 +325,7 @@ module tb_echo_check_upset;
       if (q + 1 < rec_len) drive(rec_in[q+1]);
       // A control restore without a flip must stay on the recording's
       // state in every cycle, not only on its pins.
-      if (!flip && ec_vpi_first_diff(pop.full_set, q) >= 0) r.other_differs = 1'b1;
+      if (!flip && cmn_upset_first_diff(pop.full_set, q) >= 0) r.other_differs = 1'b1;
       if (now.prog_err !== rec_pins[q].prog_err) r.prog_err_differs = 1'b1;
       if (now.cause !== rec_pins[q].cause) r.cause_differs = 1'b1;
       pins = counted_diff(now, rec_pins[q], safe_side);
@@ -361,7 +361,7 @@ module tb_echo_check_upset;
       end
       // Back on the recording: nothing further can differ.
       if (stop_early && ((q - p) % CONVERGE_STRIDE == 0 || q == rec_len - 1)) begin
-        if (ec_vpi_first_diff(pop.full_set, q) < 0) begin
+        if (cmn_upset_first_diff(pop.full_set, q) < 0) begin
           r.end_cycle = q;
           return;
         end
@@ -369,10 +369,10 @@ module tb_echo_check_upset;
     end
     r.end_cycle = rec_len - 1;
     if (!decided) begin
-      r.cls = (ec_vpi_first_diff(pop.arch_set, 0) < 0) ? CLASS_MASKED : CLASS_LATENT;
+      r.cls = (cmn_upset_first_diff(pop.arch_set, 0) < 0) ? CLASS_MASKED : CLASS_LATENT;
     end
     if (r.cls == CLASS_MASKED) begin
-      diff = ec_vpi_first_diff(pop.full_set, rec_len - 1);
+      diff = cmn_upset_first_diff(pop.full_set, rec_len - 1);
       if (diff >= 0) begin
         if (pop.full_names[diff].substr(0, 7) == "u_store.") r.store_differs = 1'b1;
         else r.other_differs = 1'b1;
@@ -494,7 +494,7 @@ module tb_echo_check_upset;
     tif.prog_req = '0;
     tif.in_vec = '0;
     if (!$value$plusargs("population=%s", flop_path)) flop_path = "flops.txt";
-    if (flop_path[0] != "/") flop_path = {ec_vpi_exe_dir(), "/", flop_path};
+    if (flop_path[0] != "/") flop_path = {cmn_upset_exe_dir(), "/", flop_path};
     if (!$value$plusargs("workloads=%s", workload_path))
       workload_path = "tests/cases/echo_check_upset_workloads.txt";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -521,7 +521,7 @@ module tb_echo_check_upset;
     rng = new(seed);
     pop = new();
     tally = new();
-    store_set = ec_vpi_new_set();
+    store_set = cmn_upset_new_set();
     $display("echo_check upset campaign: flop list %s, workloads %s, draw seed %0d", flop_path,
              workload_path, seed);
     pop.load(flop_path);
@@ -530,7 +530,7 @@ module tb_echo_check_upset;
       string bank_name;
       bank_name = $sformatf("u_store.gen_bank[%0d].u_bank.mem_q", b);
       if (pop.var_ids.exists(bank_name) && pop.var_ids[bank_name] >= 0)
-        ec_vpi_add(store_set, pop.var_ids[bank_name]);
+        cmn_upset_add(store_set, pop.var_ids[bank_name]);
       else error($sformatf("program store array %s not in the flop list", bank_name));
     end
     pop.report();
