@@ -1,0 +1,2 @@
++define+SNSLINK_TB_FLOOR_CFG
+-f tests/snslink/top/tb.f
