@@ -278,7 +278,7 @@ timeout verdict. In operation this never happens (an assertion checks
 it); only an upset of the sampler's counters leads there, and then the
 block reports a bad frame instead of staying busy. Its ``crc`` is formed
 from the CRC register as it stands, over the covered bits the frame took
-before the upset (as for a timeout when it took none). The verdict is
+before it ended (as for a timeout when it took none). The verdict is
 formed in ``c_L`` and registered: ``res_valid_o``, ``res_o``, ``STATUS``
 and ``link_fault_o`` show it in ``c_L + 1``, ``irq_o`` in ``c_L + 2``.
 This is the block's "CRC verdict in the cycle after the last bit".

@@ -58,13 +58,13 @@ the Verification page.
 ======================= ============================================= =====================================
 target                  required                                      measured
 ======================= ============================================= =====================================
-CRC verdict             in the cycle after the last bit               4,349 of 4,349 frames (``make test``,
+CRC verdict             in the cycle after the last bit               4,346 of 4,346 frames (``make test``,
                                                                       bench snslink_top)
-frame timing            setup, bits, hold, gap exact to one clock     0 mismatches in 4,116,184 cycles and
-                        against the model in every mode               4,525 frames (``make test``, bench
-                                                                      snslink_top); 0 in 1,890,533 cycles
+frame timing            setup, bits, hold, gap exact to one clock     0 mismatches in 4,093,685 cycles and
+                        against the model in every mode               4,348 frames (``make test``, bench
+                                                                      snslink_top); 0 in 1,949,124 cycles
                                                                       (bench snslink_timing)
-corrupted frames        every one flagged in the random tests (bit    1,451 of 1,451 flagged, 0 of 2,729
+corrupted frames        every one flagged in the random tests (bit    1,425 of 1,425 flagged, 0 of 2,762
                         flips, stuck MISO, missing start bit, sensor  clean frames flagged (``make test``,
                         error bits), no clean frame flagged           bench snslink_top)
 CRC proof               bit-serial CRC equal to a behavioural CRC     equal for every width 3 to 16,
@@ -72,9 +72,9 @@ CRC proof               bit-serial CRC equal to a behavioural CRC     equal for 
                         64 bits (``make formal``)                     reflection and message of 0 to 64
                                                                       bits: bounded check over every state
                                                                       of the harness (the snslink proofs
-                                                                      of ``make formal``, 46 s and 61 s)
+                                                                      of ``make formal``)
 clock                   400 MHz on ASAP7, no negative slack before    met before placement: worst setup
-                        placement (``make timing-snslink``)           slack +574.0 ps at WC on data pins
+                        placement (``make timing-snslink``)           slack +504.5 ps at WC on data pins
                                                                       (``make timing-snslink``); not placed
                                                                       or routed
 ======================= ============================================= =====================================

@@ -352,15 +352,14 @@ placement):
 ======================================================= =============================
 figure                                                  value
 ======================================================= =============================
-cells after synthesis                                   7,285 (977.4 um2)
-worst setup slack at WC, data pins                      +574.0 ps (1,890.0 ps arrival)
-worst path                                              ``reg_req_i`` address to the
-                                                        registered read data (decode
-                                                        and the read mux)
-next nine                                               ``reg_req_i`` to the write
-                                                        enables of the CRC and mask
-                                                        registers, +752.1 to +754.2 ps
-every check: WC setup                                   +506.9 ps
+worst setup slack at WC, data pins                      +504.5 ps (1,959.0 ps arrival)
+worst path                                              ``reg_req_i`` to the link-fault
+                                                        flop
+next nine                                               ``reg_req_i`` to the error
+                                                        counter, the read data and the
+                                                        miss counter, +728.3 to
+                                                        +799.6 ps
+every check: WC setup                                   +474.7 ps
 every check: BC hold                                    +30.8 ps
 ======================================================= =============================
 

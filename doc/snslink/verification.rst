@@ -173,28 +173,41 @@ to 64 bits
 Measured figures
 ================
 
-From ``make test`` on the run lists ``tests/cases/snslink_*.runs`` (20
-runs of snslink_top, 2 each of the unit benches), printed by the benches
-as TARGET lines:
+From ``make test`` on the run lists ``tests/cases/snslink_*.runs`` (24
+runs of snslink_top, 4 of snslink_top_floor, 2 each of the unit benches),
+printed by the benches as TARGET lines; the snslink_top figures are the
+totals of its 10 random runs:
 
 ================================== =============================== ==========================================
 figure                             required                        measured
 ================================== =============================== ==========================================
-CRC verdict in the cycle after     every frame                     4,349 of 4,349 frames of the 10 random
-the last bit                                                       runs of snslink_top: ``res_valid_o`` and
-                                                                   the verdict in ``c_L + 1``
+CRC verdict in the cycle after     every frame                     4,346 of 4,346 frames: ``res_valid_o``
+the last bit                                                       and the verdict in ``c_L + 1``
+                                                                   (snslink_top)
 frame timing exact to one clock    the model in every cycle        snslink_top: ``sck_o``, ``cs_no``,
                                                                    ``mosi_o`` equal to the model in
-                                                                   4,116,184 of 4,116,184 cycles, 4,525
-                                                                   frames timed (setup, half periods, hold,
-                                                                   periods, gaps), 0 mismatches;
-                                                                   snslink_timing: 1,890,533 cycles of the
-                                                                   unit's six outputs, 0 mismatches
-corrupted frames flagged           all, and no clean frame         1,451 of 1,451 corrupted frames flagged
-                                                                   (bit flips, stuck MISO, no answer,
-                                                                   missing and late start bit, sensor error
-                                                                   bits); 0 of 2,729 clean frames flagged
+                                                                   4,093,685 of 4,093,685 cycles, 4,348
+                                                                   frames and 4,295 gaps timed (setup, half
+                                                                   periods, hold, periods, gaps), 0
+                                                                   mismatches; snslink_timing: 1,949,124
+                                                                   cycles of the unit's six outputs, 0
+                                                                   mismatches
+corrupted frames flagged           all, and no clean frame         1,425 of 1,425 corrupted frames flagged
+                                                                   (bit flips 686, stuck MISO 238, no
+                                                                   answer 164, missing start bit 91, late
+                                                                   start bit 60, sensor error bits 186); 0
+                                                                   of 2,762 clean frames flagged
+                                                                   (snslink_top)
 ================================== =============================== ==========================================
+
+The directed runs ``miss_cnt_write``, ``res_crc_count`` and
+``orphan_upset`` check the MISS_CNT write rule, the frame count in
+``RES_CRC[31:16]`` (a second reader moving the snapshot shows) and the
+orphan-frame verdict: one forced upset of the sampler's period count
+makes the last sample unreachable; the verdict (timeout only, DATA 0, the
+CRC of the covered bits taken) comes in the cycle this specification
+gives, and two clean frames follow. The design's assertions are off from
+the forced upset until three cycles after its verdict.
 
 Proofs
 ======
