@@ -24,8 +24,13 @@ the primitives in `rtl/common/` and nothing with echo_check:
 | echo_check | the self-checking sequencer | [doc/echo_check/](doc/echo_check/index.rst) |
 | qei | quadrature encoder interface with glitch filter, position counter, index capture, compare and velocity timers | [doc/qei/](doc/qei/index.rst) |
 | pwm | PWM generator with dead band, shoot-through interlock, trip zones and ADC events | [doc/pwm/](doc/pwm/index.rst) |
+| wdog | windowed watchdog with its own clock, keyed service, lock, reset cause and clock monitors | [doc/wdog/](doc/wdog/index.rst) |
+| brake | dual-channel holding-brake driver with readback, test pulses, heartbeat and restart interlock | [doc/brake/](doc/brake/index.rst) |
+| snslink | SPI sensor link with delay compensation, start-bit wait and bit-serial CRC | [doc/snslink/](doc/snslink/index.rst) |
 
-The watchdog, brake driver and sensor link companions are not built yet.
+echo_check, qei and pwm are released as version 1.0 (layout and netlist
+tests included); wdog, brake and snslink are built and verified before
+layout: their layouts come with their releases.
 
 ## Layout
 
@@ -34,23 +39,24 @@ The watchdog, brake driver and sensor link companions are not built yet.
 | rtl/<block>/ | RTL, one module a file; `<block>.f` is the file list every tool reads, `lint.vlt` the lint waivers |
 | rtl/common/ | shared primitives of the companion blocks: register-bus structs (`cmn_pkg`), synchronizer and reset synchronizer wrappers |
 | tests/<block>/unit/, tests/<block>/top/ | one self-checking bench per unit; the block's class-based top-level bench |
-| tests/echo_check/upset/ | the single-bit upset campaign; its flop list is made at build time by `mk/upset.mk` |
-| tests/echo_check/netlist/ | netlist tests of the flow's synthesized netlist (run by `make pnr`) |
-| tests/common/ | bench code shared by the companion blocks (register-bus driver, report, watchdog) |
-| tests/cases/ | run lists (`<bench>.runs`: one run a line, seed included), workloads, the mutant table |
+| tests/<block>/top_<name>/ | the top bench built with another CFG (bench `<block>_top_<name>`) |
+| tests/echo_check/upset/, tests/brake/upset/ | the single-bit upset campaigns; their flop lists are made at build time (`mk/upset.mk`, `mk/brake.mk`) |
+| tests/<block>/netlist/ | netlist tests of the flow's synthesized netlist (echo_check, qei, pwm; run by `make pnr` and `make pnr-<block>`) |
+| tests/common/ | bench code shared by the blocks (register-bus driver, report, watchdog, the VPI upset machinery and the flop lister) |
+| tests/cases/ | run lists (`<bench>.runs`: one run a line, seed included), workloads, the mutant tables (`<block>.mutants`) |
 | tests/fixtures/ | files from elsewhere (none yet) |
 | tests/tools/ | the bench runner, the mutant runner and its candidate-line lister |
 | formal/<block>/ | SymbiYosys proofs and their harnesses; `formal/echo_check/sva/` the concurrent SVA twins bound into the benches |
 | flow/<block>/ | OpenROAD flow settings (`config.mk`) and constraints (`constraint.sdc`) for ASAP7; `flow/tools/` the flow report script |
-| mk/ | make fragments: upset campaign, coverage, mutants, flow |
+| mk/ | make fragments: upset campaigns, coverage, mutants, flow, and the block checks of wdog (CDC, redundancy) and brake (redundancy) |
 | doc/<block>/ | the specifications (reStructuredText) |
 
 ## Build and test
 
 Tools: Verilator 5.052 (with verilator_coverage), slang, Verible
 (verible-verilog-format), Yosys with read_slang, SymbiYosys with bitwuzla,
-lcov, ccache (optional), Python 3, GNU make, a C++ compiler; for `make pnr`
-and `make timing-<block>` the OpenROAD flow (`FLOW_HOME`) with its ASAP7
+lcov, ccache (optional), Python 3, GNU make, a C++ compiler; for `make pnr`,
+`make pnr-<block>` and `make timing-<block>` the OpenROAD flow (`FLOW_HOME`) with its ASAP7
 platform, and Icarus Verilog.
 
 The test command (what CI runs):
@@ -61,13 +67,15 @@ The test command (what CI runs):
 |---|---|
 | `make lint` | per block: Verilator `-Wall` and slang `-Weverything -Werror` on both views (simulation, and `-DSYNTHESIS`), waivers in `lint.vlt` and the Makefile; Verible format check of every `.sv` file |
 | `make test` | builds and runs every bench on every line of its run list, benches side by side, with assertions on and random initial state; prints `test: N passed, N failed` and every `TARGET` figure the benches measured |
-| `make test-<bench>` | one bench, e.g. `make test-ec_pipe`, `make test-echo_check_top`, `make test-qei_top`, `make test-echo_check_upset` |
-| `make elab` | Yosys reads every block; fails on any latch, combinational loop, undriven or multiply driven net; and checks that generic synthesis keeps echo_check's redundant flops |
-| `make coverage` | Verilator line and branch coverage of rtl/echo_check over every echo_check unit bench and the top bench (figures by lcov from the merged data), and the top bench's covergroups; fails below 90% on any file or in total, on a missing figure, on an unhit bin or on a failed run |
+| `make test-<bench>` | one bench, e.g. `make test-ec_pipe`, `make test-echo_check_top`, `make test-qei_top_board`, `make test-brake_upset` |
+| `make elab` | Yosys reads every block; fails on any latch, combinational loop, undriven or multiply driven net; checks that generic synthesis keeps the redundant flops of echo_check, brake (every per-channel twin) and wdog (counter and enable pairs); and wdog's structural CDC check (`elab-wdog-cdc`) |
+| `make coverage` | per block with `tests/<block>/coverage.vlt` (echo_check, qei, pwm, wdog): Verilator line and branch coverage of rtl/<block> over the block's unit and top benches (figures by lcov from the merged data) and its top benches' covergroups; fails below 90% on any file or in total, on a missing figure, on an unhit bin or on a failed run; `make coverage-<block>` does one block |
 | `make formal` | every proof in `formal/*/`, four side by side; prints mode, depth, engine, result and time of each |
-| `make mutants` | the 30 one-line RTL faults of `tests/cases/echo_check.mutants`, deliberate test bugs each applied to its own copy of the tree and run against the test named in its row |
+| `make mutants` | the one-line RTL faults of every `tests/cases/<block>.mutants` (echo_check 30, qei 20, pwm 20), deliberate test bugs each applied to its own copy of the tree and run against the test named in its row; `make mutants-<block>` does one block |
 | `make timing-<block>` | (outside CI) the stock flow through floorplan for a block with `flow/<block>/`; ten worst setup paths at WC before placement |
 | `make pnr` | (outside CI) echo_check through detailed route; cells, area, utilisation, setup and hold WNS/TNS at WC and BC, routed nets, router DRC count; redundancy of the flow's netlist; netlist tests |
+| `make pnr-<block>` | (outside CI) a companion block through detailed route with the same figures, then its netlist tests (pwm also the routed delay of its asynchronous trip gate); a block without `tests/<block>/netlist/` fails there |
+| `make netlist-<block> GL_NETLIST=<netlist>` | (outside CI; the last step of `make pnr` and `make pnr-<block>`) a passing top-bench run replayed at the pins of the flow's synthesized netlist against the RTL's recorded outputs (Verilator, cells from the Liberty functions), and a run from unknown values with the platform's cell models (Icarus) with every output known from reset on |
 
 `.ci/run` installs the build prerequisites from Debian's packages, checks
 the tools, runs the test command with `make -k` and ends with one
@@ -168,49 +176,131 @@ that measured it.
 
 ## qei
 
-A quadrature encoder interface: synchronized, inverted and swapped A, B
-and Z lines, a glitch filter (prescaler 1 to 256, depth 2 to 16), x1, x2,
-x4, direction, up and down counting with phase-error detection, a 32-bit
-position with wrap at a maximum and four reset modes, gated index capture,
-a shadowed compare with an output pulse, a unit timer and an edge-period
-capture timer, all on the companion blocks' register bus with
-write-one-to-clear status and an interrupt. Specification:
+Version 1.0. A quadrature encoder interface: synchronized, inverted and
+swapped A, B and Z lines, a glitch filter (prescaler 1 to 256, depth 2 to
+16), x1, x2, x4, direction, up and down counting with phase-error
+detection, a 32-bit position with wrap at a maximum and four reset modes,
+gated index capture, a shadowed compare with an output pulse, a unit timer
+and an edge-period capture timer, all on the companion blocks' register bus
+with write-one-to-clear status and an interrupt. Specification:
 [doc/qei/](doc/qei/index.rst).
 
 | target | required | measured |
 |---|---|---|
-| legal transitions counted | every one, when each A/B state lasts at least N x P + 2 clocks; zero missed or extra over the random runs | 0 missed and 0 extra over 85,854 transitions in the 7 random and target runs (`make test`, bench qei_top) |
-| glitches | none shorter than N x P clocks counted | 0 of 3,933 glitches counted (`make test`, bench qei_top); the filter alone passed 0 of 18,809 short pulses and missed 0 of 29,992 long levels (`make test`, bench qei_filter) |
-| position, captures and velocity | equal to the model in every cycle they are read | 3,701,689 of 3,701,689 reads equal (`make test`, bench qei_top) |
-| clock | 400 MHz on ASAP7 | before placement only: worst setup slack +824.5 ps at WC (`make timing-qei`); the block's layout is not run |
+| legal transitions counted | every one, when each A/B state lasts at least N x P + 2 clocks; zero missed or extra over the random runs | 0 missed and 0 extra over 85,854 transitions (bench qei_top) and 88,934 (bench qei_top_board, a 2,500-line encoder's CFG) (`make test`) |
+| glitches | none shorter than N x P clocks counted | 0 of 3,933 (qei_top) and 0 of 3,799 (qei_top_board) glitches counted (`make test`); the filter alone passed 0 of 18,809 short pulses and missed 0 of 29,992 long levels (`make test`, bench qei_filter) |
+| position, captures and velocity | equal to the model in every cycle they are read | 3,701,689 of 3,701,689 (qei_top) and 3,758,581 of 3,758,581 (qei_top_board) reads equal (`make test`) |
+| decoder and counter | no count without a filtered edge, at most one step a cycle, wrap both ways, phase errors never count | proved by k-induction with the filter's outputs free (`make formal`, qei_count_prove); every cover reached (qei_count_cover) |
+| coverage | 90% of lines and branches per file and in total; the test plan's cover points | lines 324 of 324, branches 359 of 359 of rtl/qei; 57 of 57 covergroup bins (`make coverage`) |
+| mutants | 20 one-line faults, at most 2 waived | 20 of 20 killed (`make mutants`) |
+| clock | 400 MHz on ASAP7, slow and fast corners, routed, no DRC, no negative setup or hold slack | met: 4,619 nets routed, 0 router DRC violations, worst setup slack +691.8 ps at WC and +1,143.7 ps at BC, worst hold slack +62.5 ps at WC and +28.0 ps at BC; 4,924 cells, 610.2 um2, 49.2% utilisation (`make pnr-qei`) |
+| netlist | the flow's netlist passes a top-level test and starts from X with every output known | replay of a qei_top run: 94,293 pin compares, 0 differences; from unknown values in Icarus every output known from reset (`make pnr-qei`) |
 
 ## pwm
 
-A PWM generator: `CFG.num_ch` channel pairs (default 3) from one 16-bit
-time base (up or up-down, period shadow, phase load from `sync_i`),
-shadowed compares A and B per channel with a global update lock, action
-qualifiers, a dead band per channel clamped to `CFG.min_dead`, a
-shoot-through interlock as the last stage of every pair, trip zones
-(one-shot and cycle-by-cycle on a synchronized, filtered path, plus an
-asynchronous path that forces the outputs off with no clock), a software
-force and ADC start-of-conversion events. Specification:
+Version 1.0. A PWM generator: `CFG.num_ch` channel pairs (default 3) from
+one 16-bit time base (up or up-down, period shadow, phase load from
+`sync_i`), shadowed compares A and B per channel with a global update
+lock, action qualifiers, a dead band per channel clamped to
+`CFG.min_dead`, a shoot-through interlock as the last stage of every pair,
+trip zones (one-shot and cycle-by-cycle on a synchronized, filtered path,
+plus an asynchronous path that forces the outputs off with no clock), a
+software force and ADC start-of-conversion events. Specification:
 [doc/pwm/](doc/pwm/index.rst).
 
 | target | required | measured |
 |---|---|---|
-| duty and dead time | exact to one clock against the model in every cycle | pins equal to the model in all 1,403,582 cycles of the 8 top-level runs (`make test`, bench pwm_top); time base, dead band and interlock equal to their models in every cycle of their unit benches (`make test`) |
-| trip, synchronized path | outputs off in at most 3 clocks | worst 3 clocks beyond the trip filter's own length over 79 measured trips (`make test`, bench pwm_top) |
-| trip, asynchronous path | outputs off with no clock edge | 4 of 4 with the clock stopped (`make test`, bench pwm_top) |
-| shoot-through | high and low side never on together, by assertion in every cycle of every test and by proof | 0 cycles with both sides on, and 0 with a side on within the minimum dead time, in every run (`make test`); proved by k-induction for any register contents and inputs, for the interlock alone and for the whole block at the default and the widest CFG (`make formal`, the pwm_*_prove runs) |
-| clock | 400 MHz on ASAP7 | before placement only: worst setup slack +759.1 ps at WC (`make timing-pwm`); the block's layout is not run |
+| duty and dead time | exact to one clock against the model in every cycle | pins equal to the model in all 1,404,559 cycles of the default CFG's runs (bench pwm_top) and all 1,626,587 of the widest proved CFG's (bench pwm_top_wide) (`make test`); time base, dead band and interlock equal to their models in every cycle of their unit benches (`make test`) |
+| trip, synchronized path | outputs off in at most 3 clocks | worst 3 clocks beyond the trip filter's own length over 542 measured trips (`make test`, benches pwm_top and pwm_top_wide) |
+| trip, asynchronous path | outputs off with no clock edge | 4 of 4 with the clock stopped in each directed run (`make test`); routed pin to pin worst 193.9 ps at WC and 89.0 ps at BC against the SDC's 1,000 ps bound (`make pnr-pwm`) |
+| shoot-through | high and low side never on together, by assertion in every cycle of every test and by proof | 0 cycles with both sides on, and 0 with a side on within the minimum dead time, in every run of both CFGs (`make test`); proved by k-induction for any register contents and inputs, for the interlock alone and for the whole block at the default and the widest CFG (`make formal`, the pwm_*_prove runs) |
+| coverage | 90% of lines and branches per file and in total; the test plan's cover points | lines 335 of 335, branches 503 of 503 of rtl/pwm; 180 of 180 covergroup bins (`make coverage`) |
+| mutants | 20 one-line faults, at most 2 waived | 19 killed, 1 waived as equivalent (a default assignment every path overwrites; proved by eqy), 0 survived (`make mutants`) |
+| clock | 400 MHz on ASAP7, slow and fast corners, routed, no DRC, no negative setup or hold slack | met: 5,429 nets routed, 0 router DRC violations, worst setup slack +647.6 ps at WC and +911.0 ps at BC, worst hold slack +59.4 ps at WC and +26.2 ps at BC; 5,773 cells, 709.5 um2, 48.8% utilisation (`make pnr-pwm`) |
+| netlist | the flow's netlist passes a top-level test and starts from X with every output known | replay of a pwm_top run: 184,236 pin compares, 0 differences; from unknown values in Icarus every side off at the asynchronous reset and every output known (`make pnr-pwm`) |
+
+## wdog
+
+A windowed watchdog with its own clock: a 24-bit down-counter in the
+watchdog domain (50 MHz, independent oscillator, power-on reset), held
+twice with the second copy inverted and compared every watchdog clock;
+service by a two-key sequence valid only inside the window; early warning;
+a reset-request output held for a programmable number of watchdog clocks;
+a reset-cause register that survives the system reset; a lock that only a
+power-on reset opens; clock monitors on both sides; registers on the
+companion blocks' bus in the bus domain (400 MHz, system reset). Commands
+cross by a toggle handshake and the whole watchdog state comes back as a
+handshake snapshot, both through `cmn_sync`; nothing else crosses.
+Specification: [doc/wdog/](doc/wdog/index.rst).
+
+| target | required | measured |
+|---|---|---|
+| violation response | within 2 watchdog clocks of the violating event | worst 1 watchdog clock over 6,083 violations (`make test`, bench wdog_top); proved by k-induction for any crossing input (`make formal`, wdog_core_prove) |
+| service crossing | at most 4 watchdog clocks | worst 3 over 5,175 services (`make test`, bench wdog_top); 3 for every command of the unit bench (bench wdog_cmd_cdc) |
+| counter readback | never torn | 0 torn of 49,508 COUNT reads, none older than the specification's bound (`make test`, bench wdog_top) |
+| structural CDC check | every flop with the other domain in its input cone is a synchronizer's first stage or a listed handshake-enable register; a direct crossing fails | passes on the design (229 bus and 332 watchdog flops; 29 and 125 of them see the other domain, all allowed) (`make elab`, elab-wdog-cdc); each of 14 deliberate crossings on copies fails it |
+| clocks | 400 MHz bus and 50 MHz watchdog clock on ASAP7, no negative slack before placement | worst setup slack +974.3 ps at WC on data pins, every check (crossings' 2,500 ps bounds included) +974.3 ps, BC hold +30.8 ps (`make timing-wdog`); not placed or routed |
+
+Also in `make test`: unit benches of the counter pair, the key and window
+logic and both crossings (ratios 1:20 to 20:1, phase sweeps); the top
+bench runs the two clocks at random ratios with drift, stops and restarts
+each clock, asserts each reset alone and together, and runs the work
+order's directed corners. `make coverage`: lines 225 of 225, branches 198
+of 198 of rtl/wdog, 34 of 34 covergroup bins.
+
+## brake
+
+A dual-channel holding-brake driver: two command inputs, each channel
+holding its own synchronized and filtered view of both; a discrepancy
+timer; a high-side and a low-side sequencer (pull-in, then the low side
+chops at the hold duty); readback of each switch within a settle time and
+at the chop's stable points; periodic test pulses on each switch in turn;
+a heartbeat monitor; two fault latches that turn both switches off the
+clock after a detection and clear only by a keyed write while both
+commands ask for engage (restart interlock); timing registers held once
+per channel and compared, clamped to CFG floors and ceilings, with a
+configuration lock. The two channels share no flop from command to
+switch. Specification: [doc/brake/](doc/brake/index.rst).
+
+| target | required | measured |
+|---|---|---|
+| fault to both switches off | at most 2 clocks | 1 clock, proved (`make formal`, brake_fault_prove); worst 1 clock over 257,146 detections in the random runs (`make test`, bench brake_top) |
+| stuck-on switch | found within one test period | 39 of 39 stuck from the turn-on found within one period (`make test`, bench brake_top); a switch that sticks later in a release is found within T + (check - start), about 1.25 T (specification, Architecture rule 11) |
+| stuck-off switch, broken feedback wire | found within the settle time | 25 of 25 exactly SETTLE_TIME after the turn-on (`make test`, bench brake_top) |
+| no release without both commands | asserted every cycle of every test; proved by k-induction for any register contents and inputs | 0 of 1,286,560 cycles (`make test`, bench brake_top); proved (`make formal`, brake_safety_prove and brake_safety_prove_small) |
+| one upset never energizes the coil uncommanded | zero cycles with both switches on while a command asks for engage, over every flop bit at several points or 2,000 draws; a proof where the solver manages | 0 of 6,048 upsets, every one of 756 flop bits at 8 workload points (`make test`, bench brake_upset); proved with one free single-bit upset of any of the block's 71 registers at any cycle (`make formal`, brake_oneflip_prove and _small, RTL level), and per channel with its own and every shared flop free (brake_upset_a_prove, brake_upset_b_prove) |
+| discrepancy, settle, pull-in, hold duty, heartbeat times | exact to one clock against the model | every switch edge (3,220) and every `fault_o` rise (227) at the model's cycle (`make test`, bench brake_top) |
+| clock | 400 MHz on ASAP7, no negative slack before placement | worst setup slack +803.4 ps at WC on data pins (`make timing-brake`); not placed or routed |
+
+## snslink
+
+An SPI master that polls an absolute encoder or another sensor: SCK
+divider (down to clk/4), CPOL and CPHA, chip select with programmable
+setup, hold and gap, frames of 8 to 64 bits, an optional command word with
+its own CRC, an optional start-bit wait with timeout (BiSS-like sensors),
+MISO through the synchronizer and sampled a programmable number of clocks
+after the SCK edge, a bit-serial CRC (width 3 to 16, polynomial, initial
+value, final XOR, bit order and field position programmable), validity
+checks (CRC, timeout, stuck MISO, sensor error and warning bits) with a
+consecutive-error counter and a sticky link fault, single, periodic and
+external triggers, and a double-buffered result with a frame counter.
+Specification: [doc/snslink/](doc/snslink/index.rst).
+
+| target | required | measured |
+|---|---|---|
+| CRC verdict | in the cycle after the last bit | 4,346 of 4,346 frames of the random runs (`make test`, bench snslink_top) |
+| frame timing | setup, bits, hold, gap exact to one clock against the model in every mode | SCK, CS and MOSI equal to the model in 4,093,685 of 4,093,685 cycles, 4,348 frames and 4,295 gaps timed with 0 mismatches (`make test`, bench snslink_top); 1,949,124 cycles of the timing unit, 0 mismatches (bench snslink_timing) |
+| corrupted frames | every one flagged in the random tests, no clean frame flagged | 1,425 of 1,425 corrupted frames flagged (bit flips, stuck MISO, no answer, missing and late start bit, sensor error bits), 0 of 2,762 clean frames flagged (`make test`, bench snslink_top) |
+| CRC proof | the bit-serial CRC equals a behavioural CRC for every width and polynomial, frames up to 64 bits | equal for every width 3 to 16, polynomial, initial value, final XOR, reflection and message of 0 to 64 bits: a bounded check of depth 66 that covers every state of the harness (`make formal`, snslink_crc_equiv_load and snslink_crc_equiv_load_bit), and idle cycles change nothing (k-induction, snslink_crc_hold_prove) |
+| clock | 400 MHz on ASAP7, no negative slack before placement | worst setup slack +504.5 ps at WC on data pins, every check +474.7 ps, BC hold +30.8 ps (`make timing-snslink`); not placed or routed |
 
 ## Known issues
 
 | item | reason |
 |---|---|
 | The 400 MHz margin at WC is thin | +43.3 ps of 2,500 ps after routing (`make pnr`); should a change miss, the next fix is the checker's next PC from the retire slot's zero flag (specification, Implementation) |
-| The watchdog, brake driver and sensor link companion blocks are not built | not yet developed; qei and pwm are the first two |
-| qei and pwm have no layout | only synthesis and timing before placement have been run (`make timing-qei`, `make timing-pwm`); their layouts come with their releases |
+| wdog, brake and snslink have no layout, no netlist tests, no coverage or mutant figures | they are built and verified up to timing before placement (`make timing-<block>`); layout, netlist tests, coverage and mutants come with their releases, so `make pnr-<block>` fails for them at the netlist step; brake's counters saturate at 2^28 - 1 clocks, which no run reaches, so its coverage needs an exclusion or a deposit bench first |
+| echo_check 1.1 (program-store ECC, input-operand parity, diagnostics bus, comparator self-test, error forcing, program signature) is not built | release 1.0 leaves the program store and the forwarded input operands uncovered, as its specification documents |
 | Verilator 5.052's `randomize()` with `dist` constraints depends on `+verilator+seed` as well as the object's seed | the same build and run line reproduce, but a random top-level run's stimulus can shift when the RTL changes (seed 3 of the top bench went from 6,348 to 6,203 retirements with the commit stage) |
 | Concurrent assertions see reset only at clock edges | benches hold every reset across at least one edge; a reset pulse between two edges is exercised only in the ec_rst_sync, ec_out_ports and pwm_interlock benches; `cmn_rst_sync`'s release assertion would misread such a pulse |
 | Verilator ignores the scope of `$assertoff` | the top bench's deliberate upsets turn all assertions off for the one edge after each flip |
@@ -221,11 +311,24 @@ force and ADC start-of-conversion events. Specification:
 | `fault_o` and `cfg_ack_o` are compares of flops that change at the same edge | they may glitch for tens of picoseconds after an edge with no upset; both are synchronous outputs, timed against the next edge (specification, Interfaces) |
 | A program write in the cycle reset asserts may leave its word undefined | the arrays have no reset and the ready flag that gates writes is cleared asynchronously; the host reloads after reset |
 | Coverage exclusions are line ranges | an RTL edit that moves an assertion section or a default arm makes `make coverage` fail until `tests/echo_check/coverage.vlt` is updated; line coverage counts procedural code only |
-| qei's missed/extra-count figure is taken on the target stretches only | free stretches (loads, index resets, reconfiguration) are judged by the model comparison alone; pin edges are applied only just after a clock edge, so metastability is not simulated; one non-default CFG is run at top level |
-| pwm's top bench runs the default CFG only; `CFG.trip_lock` defaults to 0 | the widest CFG is proved but not simulated; with the default CFG software can disable every trip input (the board's CFG sets the floor); the asynchronous trip path is checked for logic, its pin-to-pin delay only in one hand run of the flow (92 ps) |
-| pwm's proof scripts and top bench repeat `rtl/pwm/pwm.f`'s file list | a new RTL file must be added in four places |
-| The replay netlist test compares the flow's netlist with the RTL in the default configuration, not with the bench's model | the flow synthesizes the default `CFG`, whose SAFE_OUT differs from the one the top bench uses, so its expected pins are recorded from an RTL run |
+| qei's missed/extra-count figure is taken on the target stretches only | free stretches (loads, index resets, reconfiguration) are judged by the model comparison alone; pin edges are applied only just after a clock edge, so metastability is not simulated; the directed `cmp_wrap` never reads CMP while it differs from CMP_SHADOW (mutant d06 is killed by a random run instead) |
+| pwm's `CFG.trip_lock` defaults to 0 and no bench or proof sets it | with the default CFG software can disable every trip input (the board's CFG sets the floor); the model has no term for it; a default of 1 (trip input 0 locked) would need a model term and a third top-level CFG |
+| The replay netlist tests compare the flow's netlist with the RTL in the default configuration, not with the bench's model | the flow synthesizes the default `CFG`; echo_check's and qei's top benches run another CFG, so their expected pins are recorded from an RTL copy in the default CFG (pwm's bench runs the default CFG); a flop whose reset was dropped is caught only by the start-from-unknown test |
 | The store guard takes copy B's pending bank while B is pending | an upset of that captured bank can leave the real pending bank writable for one cycle, in which `fault_o` rises from the switch-copy compare |
+| brake: no cross-check of the two sequencers | a flip in a pull-in, chop or phase counter can shorten channel B's pull-in or shift its chop (the coil may not pull in and the brake drags); availability, not safety: no single flip energizes the coil (specification, Architecture) |
+| brake: the upset campaign flips flops of the RTL, not of the synthesized netlist | a merge of per-channel twins in synthesis would be invisible to it; `elab-redundancy-brake` counts every twin after generic synthesis instead, and the flow's netlist keeps all 751 flops (counted by hand, not by a make target) |
+| brake: 3,430 of 6,048 upset replays have not settled when their 1,500-cycle window ends | most latched a fault that the workload does not clear within the window; what those upsets do later is not observed |
+| brake: the `cfg` and `latch` causes are reachable only by the unit bench and the upset campaign | they need two register copies or two latches to differ, which no pin or bus sequence makes |
+| brake: the default-CFG proofs end undecided, not failed, on a planted fault | their first switch-on lies beyond the base case; the `_small` proofs on CFG_SMALL reach it at step 9 and give the counterexamples; the one-flip proof covers the RTL, not the netlist |
+| brake: a switch that sticks on late in a release is found within T + (check - start), about 1.25 test periods | one check per period cannot do better; a switch stuck from its turn-on is found within one period, as required |
+| wdog: a synchronizer's first stage never resolves late in simulation | the upper ends of the crossings' latency ranges (4 clocks) are accepted by the benches but never reached; the system reset's command window may in silicon be one cycle longer than simulated (specification, Architecture, Resets) |
+| wdog: the two-clock SDC does not use `set_clock_groups -asynchronous` | in OpenSTA the clock groups cancel the crossings' `set_max_delay` bounds ("No paths found"); the crossings are bounded with `set_max_delay -ignore_clock_latency` both ways and hold between the clocks is false-pathed (specification, Interfaces) |
+| wdog: only the counter and the enable are held twice | the configuration, the cause register, the reset-request and remaining-length registers are single flops; the CDC check looks at clocks, not at resets |
+| wdog: RELOAD has no floor; a stopped watchdog clock only raises a status bit and an interrupt; COUNT reads 0 until the first snapshot after power-on | stated in the specification; RELOAD = 0 holds the reset request until a power-on reset |
+| `cmn_tb_pkg`'s bus driver drives one cycle late after a wait other than its clocking block, and its watchdog counts bus edges | wdog's bench realigns on the clocking block and uses a reference-clock watchdog of its own |
+| snslink: only the CRC unit is proved, by a bounded check, and its reference loop follows the RTL's algorithm | which frame bits reach the CRC (skip count, field position) is tested, not proved; a differently written reference did not finish in 5 minutes; the catalogue check values of the CRC bench cover the definition |
+| snslink: software can turn off every check, and SCK resets low whatever the sensor's CPOL | no CFG floor holds the CRC, stuck or mask enables; a CPOL write just before a periodic tick or an external trigger can change SCK's idle level at the edge CS falls (specification, Registers: change CPOL with EN = 0) |
+| snslink: one upset kind is exercised (the sampler's period count, in the directed orphan-frame runs) | the other counters' upsets are not defined by the specification; the design assertion that flags an orphan frame is off in those runs, and `a_timeout_needs_start_mode` also fires on an orphan verdict outside start-bit mode (only after an upset) |
 
 ## Tools
 
