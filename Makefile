@@ -30,8 +30,10 @@ BENCH_DIRS := $(patsubst %/tb.f,%,$(sort $(wildcard tests/*/unit/*/tb.f tests/*/
 bench_name = $(if $(filter top top_% upset,$(notdir $(1))),$(word 2,$(subst /, ,$(1)))_$(notdir $(1)),$(notdir $(1)))
 $(foreach d,$(BENCH_DIRS),$(eval BENCH_DIR_$(call bench_name,$(d)) := $(d)))
 ALL_BENCHES := $(foreach d,$(BENCH_DIRS),$(call bench_name,$(d)))
-# The long top-level and upset benches start first.
-BENCHES := $(filter %_top %_top_% %_upset,$(ALL_BENCHES)) $(filter-out %_top %_top_% %_upset,$(ALL_BENCHES))
+# The long benches start first: upset campaigns, then the top benches.
+LONG_BENCHES := $(filter %_upset,$(ALL_BENCHES)) \
+  $(foreach b,$(ALL_BENCHES),$(if $(filter %_top,$(b))$(findstring _top_,$(b)),$(b)))
+BENCHES := $(LONG_BENCHES) $(filter-out $(LONG_BENCHES),$(ALL_BENCHES))
 
 # Random initial state and assertions in every test build.
 SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
@@ -81,7 +83,7 @@ export RUN_JOBS
 test:
 	@test -n "$(BENCHES)" || { mkdir -p $(BUILD); echo "FAIL test: no bench" | tee $(BUILD)/test_results.txt; exit 1; }
 	@rm -f $(addprefix $(BUILD)/,$(addsuffix /results.txt,$(BENCHES)))
-	@$(MAKE) --no-print-directory -k -j $$(( ($(JOBS) + 1) / 2 )) --output-sync=target $(addprefix test-,$(BENCHES)) || true
+	@$(MAKE) --no-print-directory -k -j $(JOBS) --output-sync=target $(addprefix test-,$(BENCHES)) || true
 	@mkdir -p $(BUILD); for b in $(BENCHES); do \
 	  cat $(BUILD)/$$b/results.txt 2> /dev/null || echo "FAIL $$b no results"; \
 	done > $(BUILD)/test_results.txt
@@ -142,7 +144,7 @@ clean:
 # ---------------------------------------------------------------------------
 SBY_FILES := $(sort $(wildcard formal/*/*.sby))
 FORMAL_NAMES := $(basename $(notdir $(SBY_FILES)))
-FORMAL_JOBS ?= 4
+FORMAL_JOBS ?= $(JOBS)
 .PHONY: $(addprefix formal-,$(FORMAL_NAMES))
 
 # Proofs are independent: make formal runs FORMAL_JOBS of them side by side.

@@ -15,3 +15,5 @@ $(BRAKE_UPSET_FLOPS): $(BRAKE_F) $(shell cat $(BRAKE_F) 2> /dev/null) tests/comm
 	  | tee $(BRAKE_UPSET_DIR)/results.txt; exit 1; }
 
 test-brake_upset: $(BRAKE_UPSET_FLOPS)
+# Made before the benches start, as echo_check's (mk/upset.mk).
+test: $(BRAKE_UPSET_FLOPS)

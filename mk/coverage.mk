@@ -143,11 +143,14 @@ $(addprefix coverage-report-,$(COV_BLOCKS)): coverage-report-%: coverage-exclusi
 cov_record = if $(MAKE) --no-print-directory coverage-report-$(1); then echo "PASS coverage-$(1)" >> $(BUILD)/check_results.txt; \
   else echo "FAIL coverage-$(1)" >> $(BUILD)/check_results.txt; false; fi
 
+# The top benches (the longest runs) start first.
+cov_long_first = $(filter $(LONG_BENCHES),$(1)) $(filter-out $(LONG_BENCHES),$(1))
+
 # One block: its exclusions, its benches side by side, its figures.
 $(addprefix coverage-,$(COV_BLOCKS)): coverage-%: coverage-exclusions-%
 	@start=$$(date +%s); rm -rf $(addprefix $(COV_DIR)/,$(COV_BENCHES_$*)); mkdir -p $(COV_DIR); \
-	$(MAKE) --no-print-directory -k -j $$(( ($(JOBS) + 1) / 2 )) --output-sync=target \
-	  $(addprefix coverage-,$(COV_BENCHES_$*)); \
+	$(MAKE) --no-print-directory -k -j $(JOBS) --output-sync=target \
+	  $(addprefix coverage-,$(call cov_long_first,$(COV_BENCHES_$*))); \
 	$(call cov_record,$*); status=$$?; \
 	echo "coverage: $* wall time $$(( $$(date +%s) - start )) s"; exit $$status
 
@@ -155,8 +158,8 @@ $(addprefix coverage-,$(COV_BLOCKS)): coverage-%: coverage-exclusions-%
 # figures; fails if any block fails.
 coverage:
 	@start=$$(date +%s); rm -rf $(COV_DIR); mkdir -p $(COV_DIR); bad=0; \
-	$(MAKE) --no-print-directory -k -j $$(( ($(JOBS) + 1) / 2 )) --output-sync=target \
-	  $(addprefix coverage-,$(foreach b,$(COV_BLOCKS),$(COV_BENCHES_$(b)))); \
+	$(MAKE) --no-print-directory -k -j $(JOBS) --output-sync=target \
+	  $(addprefix coverage-,$(call cov_long_first,$(foreach b,$(COV_BLOCKS),$(COV_BENCHES_$(b))))); \
 	for b in $(COV_BLOCKS); do $(call cov_record,$$b) || bad=1; done; \
 	echo "coverage: $(COV_BLOCKS) wall time $$(( $$(date +%s) - start )) s"; \
 	test $$bad -eq 0 || { echo "FAIL coverage"; exit 1; }

@@ -14,3 +14,6 @@ $(UPSET_FLOPS): $(RTL_F) $(shell cat $(RTL_F) 2> /dev/null) tests/common/cmn_ups
 	  | tee $(UPSET_DIR)/results.txt; exit 1; }
 
 test-echo_check_upset: $(UPSET_FLOPS)
+# The flop list is made before the benches start, so that the campaign (the
+# longest bench) is not left to the end of make test's queue.
+test: $(UPSET_FLOPS)

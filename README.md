@@ -70,7 +70,7 @@ The test command (what CI runs):
 | `make test-<bench>` | one bench, e.g. `make test-ec_pipe`, `make test-echo_check_top`, `make test-qei_top_board`, `make test-brake_upset` |
 | `make elab` | Yosys reads every block; fails on any latch, combinational loop, undriven or multiply driven net; checks that generic synthesis keeps the redundant flops of echo_check, brake (every per-channel twin) and wdog (counter and enable pairs); and wdog's structural CDC check (`elab-wdog-cdc`) |
 | `make coverage` | per block with `tests/<block>/coverage.vlt` (echo_check, qei, pwm, wdog): Verilator line and branch coverage of rtl/<block> over the block's unit and top benches (figures by lcov from the merged data) and its top benches' covergroups; fails below 90% on any file or in total, on a missing figure, on an unhit bin or on a failed run; `make coverage-<block>` does one block |
-| `make formal` | every proof in `formal/*/`, four side by side; prints mode, depth, engine, result and time of each |
+| `make formal` | every proof in `formal/*/`, as many side by side as the machine has cores; prints mode, depth, engine, result and time of each |
 | `make mutants` | the one-line RTL faults of every `tests/cases/<block>.mutants` (echo_check 30, qei 20, pwm 20), deliberate test bugs each applied to its own copy of the tree and run against the test named in its row; `make mutants-<block>` does one block |
 | `make timing-<block>` | (outside CI) the stock flow through floorplan for a block with `flow/<block>/`; ten worst setup paths at WC before placement |
 | `make pnr` | (outside CI) echo_check through detailed route; cells, area, utilisation, setup and hold WNS/TNS at WC and BC, routed nets, router DRC count; redundancy of the flow's netlist; netlist tests |
