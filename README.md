@@ -59,9 +59,10 @@ lcov, ccache (optional), Python 3, GNU make, a C++ compiler; for `make pnr`,
 `make pnr-<block>` and `make timing-<block>` the OpenROAD flow (`FLOW_HOME`) with its ASAP7
 platform, and Icarus Verilog.
 
-The test command (what CI runs):
+The test command (what CI runs; the same targets as `make lint test elab
+coverage formal mutants`, with coverage and the proofs side by side):
 
-    make lint test elab coverage formal mutants
+    make -k lint test elab; make -k -j2 coverage formal; make -k mutants
 
 | target | what it does |
 |---|---|
@@ -78,8 +79,9 @@ The test command (what CI runs):
 | `make netlist-<block> GL_NETLIST=<netlist>` | (outside CI; the last step of `make pnr` and `make pnr-<block>`) a passing top-bench run replayed at the pins of the flow's synthesized netlist against the RTL's recorded outputs (Verilator, cells from the Liberty functions), and a run from unknown values with the platform's cell models (Icarus) with every output known from reset on |
 
 `.ci/run` installs the build prerequisites from Debian's packages, checks
-the tools, runs the test command with `make -k` and ends with one
-`N passed, N failed` line.
+the tools, runs the test command (every step even if one before it
+failed) and ends with one `N passed, N failed` line; the run fails if any
+step failed.
 
 ## echo_check
 
