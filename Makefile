@@ -117,7 +117,7 @@ keep_count = select -assert-count $(2) w:$(1) %ci1 t:$$_DFF* %i;
 REDUNDANCY_SCRIPT := read_slang -DSYNTHESIS -f $(RTL_F) --top $(TOP); \
   synth -flatten -top $(TOP) -noabc; \
   $(call keep_count,u_out.copy_q,384) $(call keep_count,u_out.commit_q,63) \
-  $(call keep_count,u_rst_sync.sync_q,6) $(call keep_count,u_ready_sync.sync_q,6) \
+  $(call keep_count,u_rst_sync.sync_q,6) \
   $(call keep_count,u_fault.fault_a_q,1) $(call keep_count,u_fault.fault_b_q,1) \
   $(call keep_count,u_switch_a.status_q,14) $(call keep_count,u_switch_b.status_q,14) \
   $(call keep_count,u_pipe.pc_q,6) $(call keep_count,u_shadow.pc_q,6) \

@@ -26,13 +26,12 @@ PS = 1e12  # OpenSTA reports seconds; the figures are in picoseconds
 
 # Redundant registers of echo_check and the instance names the flow's
 # synthesis gives their flops (a register driving a port is named after
-# it). Counts as in make elab's redundancy check, plus the ready
-# synchronizer and the output ports' commit registers.
+# it). Counts as in make elab's redundancy check, plus the output ports'
+# commit registers.
 REDUNDANT = [
     ("output port copies", ["u_out.copy_q"], 384),
     ("output commit registers", ["u_out.commit_q"], 63),
     ("reset synchronizer chains", ["u_rst_sync."], 6),
-    ("ready synchronizer chains", ["u_ready_sync."], 6),
     ("fault flop A", ["u_fault.fault_a_q"], 1),
     ("fault flop B", ["u_fault.fault_b_q"], 1),
     ("switch copy A", ["u_switch_a."], 14),

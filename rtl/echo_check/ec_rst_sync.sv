@@ -1,13 +1,15 @@
 // echo-check reset synchronizer: asserts asynchronously, releases after
 // STAGES rising edges so the release meets recovery and removal at every
 // flop of the block. Three chains and a 2-of-3 vote, so one upset in a
-// chain flop can neither reset the block nor hold it in reset.
+// chain flop can neither reset the block nor hold it in reset; the ready
+// flag is a second vote of the same chains, so it leaves reset with rst_no.
 module ec_rst_sync #(
     parameter int unsigned STAGES = 2
 ) (
     input  logic clk_i,
     input  logic rst_ni,
-    output logic rst_no
+    output logic rst_no,
+    output logic ready_o
 );
 
   localparam int unsigned COPIES = 3;
@@ -35,6 +37,14 @@ module ec_rst_sync #(
   // vote changes monotonically and cannot glitch; a single chain that an
   // upset has moved is outvoted and refills within STAGES edges.
   assign rst_no = (chain_out[0] & chain_out[1]) | (chain_out[1] & chain_out[2])
+      | (chain_out[0] & chain_out[2]);
+
+  // The ready flag is data, never a reset: a vote of its own over the same
+  // chain flops. One synchronizer, so the ready flag and the block reset
+  // release at the same edge whatever the skew of rst_ni across the chains'
+  // clear pins or a late-resolving first stage; a second synchronizer of
+  // the same input would resolve on its own and could release an edge apart.
+  assign ready_o = (chain_out[0] & chain_out[1]) | (chain_out[1] & chain_out[2])
       | (chain_out[0] & chain_out[2]);
 
 `ifndef SYNTHESIS
@@ -77,6 +87,11 @@ module ec_rst_sync #(
   assert property (@(posedge clk_i)
     rst_no ##1 (rst_ni && !rst_low_seen_q) |-> rst_no)
   else $error("ec_rst_sync: rst_no fell without rst_ni");
+
+  // The ready flag and the block reset are the same vote of the same chains.
+  a_ready_is_release :
+  assert property (@(posedge clk_i) ready_o == rst_no)
+  else $error("ec_rst_sync: ready flag and block reset differ");
   // verilog_format: on
 `endif
 

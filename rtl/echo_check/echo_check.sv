@@ -20,8 +20,9 @@ module echo_check #(
 );
 
   // Synchronized reset: asserted asynchronously, released on the clock. The
-  // ready flag, a second synchronizer whose output is data, rises with the
-  // release and gates the store's write path, which has no reset of its own.
+  // ready flag, a second vote of the same synchronizer's chains whose output
+  // is data, rises with the release and gates the store's write path, which
+  // has no reset of its own.
   logic                                           rst_sync_n;
   logic                                           rst_ready;
   prog_req_t                                      store_req;
@@ -90,18 +91,14 @@ module echo_check #(
   // ---------------------------------------------------------------------------
   // Reset synchronizer
   // ---------------------------------------------------------------------------
+  // One synchronizer of rst_ni: the ready flag comes from its own chains, so
+  // the write path and the block leave reset at the same edge. The flag is
+  // never a reset, so the write path reads the chain flops, not the reset net.
   ec_rst_sync u_rst_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(rst_sync_n)
-  );
-
-  // Same chains and vote, released at the same edge; its output is never a
-  // reset, so the write path reads a flop, not the reset net.
-  ec_rst_sync u_ready_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(rst_ready)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .rst_no (rst_sync_n),
+      .ready_o(rst_ready)
   );
 
   // ---------------------------------------------------------------------------
