@@ -8,18 +8,29 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # The register bus comes from a registered neighbour on the same clock: its
 # clock-to-output and the wiring take 40% of the period.
 set in_budget [expr {0.40 * $clk_period}]
-set_input_delay $in_budget -clock clk_i [get_ports reg_req_i*]
+# Hold at the inputs: the neighbour's fastest clock-to-output plus wiring is
+# taken as 0 ps, so a pin may change right at the clock edge and the block's
+# own clock insertion delay is held off by the input paths alone.
+set in_min 0
+set_input_delay -max $in_budget -clock clk_i [get_ports reg_req_i*]
+set_input_delay -min $in_min -clock clk_i [get_ports reg_req_i*]
 
 # The encoder lines are asynchronous and reach only the first flop of their
 # synchronizer. That path is timed with the same budget, not excluded, so
 # it stays short: the three lines keep their skew well under a clock and
-# the synchronizer keeps its full period to settle.
-set_input_delay $in_budget -clock clk_i [get_ports {enc_a_i enc_b_i enc_z_i}]
+# the synchronizer keeps its full period to settle. An encoder edge may come
+# at any time, the clock edge included: the minimum is 0 ps.
+set_input_delay -max $in_budget -clock clk_i [get_ports {enc_a_i enc_b_i enc_z_i}]
+set_input_delay -min $in_min -clock clk_i [get_ports {enc_a_i enc_b_i enc_z_i}]
 
 # Outputs feed a registered neighbour: its setup time and the wiring take
 # 40% of the period. Every output is a flop.
 set out_budget [expr {0.40 * $clk_period}]
-set_output_delay $out_budget -clock clk_i [all_outputs]
+set_output_delay -max $out_budget -clock clk_i [all_outputs]
+# Hold at the outputs: the minimum is minus the neighbour's hold time, taken
+# as 0 ps, so an output may not change before the clock edge at the pin.
+set out_min 0
+set_output_delay -min $out_min -clock clk_i [all_outputs]
 
 # rst_ni reaches only the clear pins of the reset synchronizer's flops: its
 # assertion is asynchronous by design and its release is re-timed by the

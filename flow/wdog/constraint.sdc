@@ -11,13 +11,20 @@ create_clock -name wdg_clk_i -period $wdg_period [get_ports wdg_clk_i]
 
 # The register bus comes from a registered neighbour on clk_i: its
 # clock-to-output and the wiring take 40% of the period.
-set_input_delay [expr {0.40 * $bus_period}] -clock clk_i [get_ports reg_req_i*]
+set_input_delay -max [expr {0.40 * $bus_period}] -clock clk_i [get_ports reg_req_i*]
+# Hold at the inputs: the neighbour's fastest clock-to-output plus wiring is
+# taken as 0 ps, so a pin may change right at the clock edge.
+set_input_delay -min 0 -clock clk_i [get_ports reg_req_i*]
 
 # The bus response and the interrupt feed a neighbour on clk_i (flops here).
-set_output_delay [expr {0.40 * $bus_period}] -clock clk_i [get_ports {reg_rsp_o* irq_o}]
+set_output_delay -max [expr {0.40 * $bus_period}] -clock clk_i [get_ports {reg_rsp_o* irq_o}]
+# Hold at the outputs: the minimum is minus the neighbour's hold time, taken
+# as 0 ps, so an output may not change before the clock edge at the pin.
+set_output_delay -min 0 -clock clk_i [get_ports {reg_rsp_o* irq_o}]
 
 # The reset request is a flop on wdg_clk_i, read by a reset controller.
-set_output_delay [expr {0.40 * $wdg_period}] -clock wdg_clk_i [get_ports rst_req_o]
+set_output_delay -max [expr {0.40 * $wdg_period}] -clock wdg_clk_i [get_ports rst_req_o]
+set_output_delay -min 0 -clock wdg_clk_i [get_ports rst_req_o]
 
 # The two clocks have no phase relation. Every path from one clock's flops
 # to the other's ends in a synchronizer's first stage (a toggle) or in a
