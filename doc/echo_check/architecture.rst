@@ -382,7 +382,9 @@ cycle after the write was presented), when its bank is:
 * the bank a pending switch will activate (drain and load cycles 1 to 5).
 
 After reset, before the first switch, the engine is halted and both banks
-are writable. A write in cycle 0 of a switch (the request is not yet
+are writable. The engine counts as started from cycle 6 of the first
+switch; in its cycles 1 to 5 only the bank being switched to is guarded.
+A write in cycle 0 of a switch (the request is not yet
 captured) to the bank being switched to is accepted. A write presented
 while the block is in reset (``rst_ni`` low, or the two release cycles) is
 dropped without ``prog_err_o``: the top level masks the request's valid

@@ -83,7 +83,8 @@ Prescaler (``presc``, 8 bits)::
   entry' = tick or load
 
 Counter and direction. ``dir`` is the direction of the counter's next
-step: UP (0) or DOWN (1). In up mode it is always UP. In up-down mode the
+step: UP (0) or DOWN (1). In up mode every tick and phase load sets it UP;
+a change of CTRL.MODE alone leaves dir as it is until then. In up-down mode the
 value 0 counts as UP and a value at or above the period as DOWN. ``prd``
 is the active period.
 

@@ -24,7 +24,8 @@ The response carries ``error`` and nothing changes when:
 
 The block has no key and no locked field: the global update lock
 (``CTRL.LOCK``) holds the active registers, not the bus. A write with no
-strobe set to a writable register changes nothing and is not an error.
+strobe set to a writable register changes nothing (but the SOCA and SOCB
+counter clear) and is not an error.
 
 Global registers
 ================
@@ -58,8 +59,9 @@ offset name       access fields (bits: name, reset)
 0x034  SOCB       RW     as SOCA
 ====== ========== ====== ==========================================================
 
-Fields for channels, trip inputs and bits above ``CFG.num_ch`` or
-``CFG.num_trip`` are reserved.
+Fields and bits of channels at or above ``CFG.num_ch`` and of trip inputs
+at or above ``CFG.num_trip`` are reserved: they read 0, whatever their
+reset value.
 
 Side effects:
 
@@ -68,7 +70,8 @@ Side effects:
   (and ``STATUS.CBC`` for FRC_CBC).
 - STATUS: writing 1 to OST releases the one-shot trip (unless a one-shot
   hit is present in that cycle).
-- SOCA, SOCB: any write clears that output's event counter.
+- SOCA, SOCB: any write, even one with no strobe set, clears that
+  output's event counter.
 - TZ_SEL: a write is stored OR ``CFG.trip_lock`` in the OST_EN and
   ASYNC_EN fields, so a locked input's enables never clear (no error: the
   register clamps to its floor, as DB_DELAY does).
