@@ -84,9 +84,9 @@ Prescaler (``presc``, 8 bits)::
 
 Counter and direction. ``dir`` is the direction of the counter's next
 step: UP (0) or DOWN (1). In up mode every tick and phase load sets it UP;
-a change of CTRL.MODE alone leaves dir as it is until then. In up-down mode the
-value 0 counts as UP and a value at or above the period as DOWN. ``prd``
-is the active period.
+a change of CTRL.MODE alone leaves dir as it is until then. In up-down
+mode the value 0 counts as UP and a value at or above the period as
+DOWN. ``prd`` is the active period.
 
 Up mode (edge-aligned), on a tick without load::
 
