@@ -19,7 +19,9 @@ foreach port_group $sync_inputs {
 }
 
 # Outputs feed a registered neighbour: its setup time and the wiring take
-# 40% of the period. Every output is a flop or a vote of flops.
+# 40% of the period. Every output is a flop or a vote of flops, but for
+# cfg_ack_o (an AND of the two switch copies' acknowledge decodes) and
+# fault_o (an OR of the latched fault and the live compare of the copies).
 set out_budget [expr {0.40 * $clk_period}]
 set_output_delay -max $out_budget -clock clk_i [all_outputs]
 # Hold at the outputs: the minimum is minus the neighbour's hold time, taken

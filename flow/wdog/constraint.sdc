@@ -13,7 +13,8 @@ create_clock -name wdg_clk_i -period $wdg_period [get_ports wdg_clk_i]
 # clock-to-output and the wiring take 40% of the period.
 set_input_delay -max [expr {0.40 * $bus_period}] -clock clk_i [get_ports reg_req_i*]
 # Hold at the inputs: the neighbour's fastest clock-to-output plus wiring is
-# taken as 0 ps, so a pin may change right at the clock edge.
+# taken as 0 ps, so a pin may change right at the clock edge and the block's
+# own clock insertion delay is held off by the input paths alone.
 set_input_delay -min 0 -clock clk_i [get_ports reg_req_i*]
 
 # The bus response and the interrupt feed a neighbour on clk_i (flops here).
@@ -24,6 +25,7 @@ set_output_delay -min 0 -clock clk_i [get_ports {reg_rsp_o* irq_o}]
 
 # The reset request is a flop on wdg_clk_i, read by a reset controller.
 set_output_delay -max [expr {0.40 * $wdg_period}] -clock wdg_clk_i [get_ports rst_req_o]
+# Its hold minimum is minus the reset controller's hold time, taken as 0 ps.
 set_output_delay -min 0 -clock wdg_clk_i [get_ports rst_req_o]
 
 # The two clocks have no phase relation. Every path from one clock's flops

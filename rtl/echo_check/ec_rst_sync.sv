@@ -39,11 +39,12 @@ module ec_rst_sync #(
   assign rst_no = (chain_out[0] & chain_out[1]) | (chain_out[1] & chain_out[2])
       | (chain_out[0] & chain_out[2]);
 
-  // The ready flag is data, never a reset: a vote of its own over the same
-  // chain flops. One synchronizer, so the ready flag and the block reset
-  // release at the same edge whatever the skew of rst_ni across the chains'
-  // clear pins or a late-resolving first stage; a second synchronizer of
-  // the same input would resolve on its own and could release an edge apart.
+  // The ready flag is data, never a reset: the same vote over the same chain
+  // flops (synthesis may share the gate with rst_no, which moves no edge).
+  // One synchronizer, so the ready flag and the block reset release at the
+  // same edge whatever the skew of rst_ni across the chains' clear pins or a
+  // late-resolving first stage; a second synchronizer of the same input
+  // would resolve on its own and could release an edge apart.
   assign ready_o = (chain_out[0] & chain_out[1]) | (chain_out[1] & chain_out[2])
       | (chain_out[0] & chain_out[2]);
 

@@ -91,9 +91,9 @@ module echo_check #(
   // ---------------------------------------------------------------------------
   // Reset synchronizer
   // ---------------------------------------------------------------------------
-  // One synchronizer of rst_ni: the ready flag comes from its own chains, so
-  // the write path and the block leave reset at the same edge. The flag is
-  // never a reset, so the write path reads the chain flops, not the reset net.
+  // One synchronizer of rst_ni: the ready flag is a vote of its own chains, so
+  // the write path and the block leave reset at the same edge. The write path
+  // takes the flag as data from the chain flops' vote, not from a reset pin.
   ec_rst_sync u_rst_sync (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
