@@ -303,23 +303,45 @@ Timing
 ======
 
 One clock, ``clk_i``, 2,500 ps. I/O budget per port class (in the SDC,
-``flow/brake/constraint.sdc``):
+``flow/brake/constraint.sdc``), each with a maximum delay (setup side) and
+a minimum (hold side):
 
-================================ =================================================
-port class                       budget
-================================ =================================================
-``reg_req_i``                    input delay 40% of the period (a registered
-                                 neighbour on the same clock and its wiring)
-``reg_rsp_o``, ``irq_o``,        output delay 40% of the period; the switches and
-``sw_a_o``, ``sw_b_o``           the response are flops; ``fault_o`` is one OR
-``fault_o``                      gate after two flops
-``cmd_*_i``, ``fb_*_i``,         asynchronous: no input delay; the paths into the
-``hb_i``                         synchronizers' first flops are false paths (the
-                                 synchronizer resolves them)
-``rst_ni``                       false path: it reaches only the reset
-                                 synchronizer's clear pins; its release is
-                                 re-timed there
-================================ =================================================
+================================ ============ =========== ====================================
+port class                       max (setup)  min (hold)  what the figures stand for
+================================ ============ =========== ====================================
+``reg_req_i``                    input delay  input delay a registered neighbour on the same
+                                 1,000 ps     0 ps        clock. Max: its clock-to-output and
+                                 (40%)                    the wiring. Min: its fastest
+                                                          clock-to-output plus wiring, taken
+                                                          as 0 ps
+``reg_rsp_o``, ``irq_o``,        output delay output      a neighbour's or gate driver's setup
+``sw_a_o``, ``sw_b_o``,          1,000 ps     delay 0 ps  and the wiring (max), minus its
+``fault_o``                      (40%)                    hold, taken as 0 ps (min); the
+                                                          switches and the response are
+                                                          flops, ``fault_o`` is one OR gate
+                                                          after two flops
+``cmd_*_i``, ``fb_*_i``,         input delay  input delay asynchronous: the bus pins' delays
+``hb_i``                         1,000 ps     0 ps        (an edge may come at any time, the
+                                 (40%)                    clock edge included), so no port is
+                                                          left without both; their paths into
+                                                          flops are false paths (the
+                                                          synchronizers' first flops resolve
+                                                          them)
+``rst_ni``                       false path               it reaches only the reset
+                                                          synchronizer's clear pins; its
+                                                          release is re-timed there
+================================ ============ =========== ====================================
+
+Hold is checked at every timed port path against those minimums: a bus
+input may change right at the clock edge, so the input paths must hold
+off the block's own clock insertion delay at the capturing flops (the
+flow's hold repair sees those paths), and an output may not change
+before the clock edge at its pin. The asynchronous pins reach only their
+synchronizers' first flops, so no timed path starts at them. The figures
+below were taken before the minimums were set, when the one delay per
+port applied to hold as well (every port hold check then started about
+1,000 ps positive), so their hold slacks come from paths inside the
+block, not from the ports.
 
 Pre-placement timing at the slow corner (WC), default CFG, from ``make
 timing-brake`` (the stock OpenROAD flow through floorplan, then the ten

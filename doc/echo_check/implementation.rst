@@ -60,35 +60,53 @@ Constraints
 ===========
 
 One clock, ``clk_i``, 2,500 ps (400 MHz); ideal before clock-tree
-synthesis, propagated after. Every port has a delay except the reset,
-which has a reasoned exception.
+synthesis, propagated after. Every port has a maximum and a minimum
+delay except the reset, which has a reasoned exception.
 
 I/O budget per port class
 -------------------------
 
-Every neighbour of echo_check is registered on the same clock. The budget
-is what that neighbour leaves of the period: 40 % (1,000 ps) for its
-clock-to-output and the wiring on the way in, and the same for its setup
-and the wiring on the way out.
+Every neighbour of echo_check is registered on the same clock. The
+maximum delay (setup side) is what that neighbour leaves of the period:
+40 % (1,000 ps) for its clock-to-output and the wiring on the way in, and
+the same for its setup and the wiring on the way out. The minimum delay
+(hold side) is 0 ps both ways: the neighbour's fastest clock-to-output
+plus wiring on the way in, minus its hold time on the way out, each taken
+as 0 ps.
 
 ================= =================================== ============ ====================================
 port class        ports                               constraint   what is left inside echo_check
 ================= =================================== ============ ====================================
-synchronous input ``prog_req_i``, ``cfg_req_i``,      input delay  1,500 ps: ``in_i`` ends at the input
-                  ``in_i``                            1,000 ps     sample flops; ``cfg_req_i`` at the
-                                                                   two switch copies' capture;
-                                                                   ``prog_req_i`` at the write guard and
-                                                                   the 4,096 program-bank flops
-output            ``out_o``, ``fault_o``,             output delay 1,500 ps from the clock: ``out_o`` is
-                  ``fault_cause_o``, ``cfg_ack_o``,   1,000 ps     a majority of three flops,
-                  ``prog_err_o``                                   ``cfg_ack_o`` an AND of two decodes,
-                                                                   ``fault_o`` an OR of two flops and the
-                                                                   14-bit compare of the switch copies,
-                                                                   ``fault_cause_o`` and ``prog_err_o``
-                                                                   flops
+synchronous input ``prog_req_i``, ``cfg_req_i``,      input delay  setup: 1,500 ps; ``in_i`` ends at
+                  ``in_i``                            max 1,000 ps the input sample flops;
+                                                      min 0 ps     ``cfg_req_i`` at the two switch
+                                                                   copies' capture; ``prog_req_i`` at
+                                                                   the write guard and the 4,096
+                                                                   program-bank flops. Hold: the path
+                                                                   from the pin must outlast the
+                                                                   capture flop's clock insertion
+                                                                   delay plus its hold time
+output            ``out_o``, ``fault_o``,             output delay setup: 1,500 ps from the clock;
+                  ``fault_cause_o``, ``cfg_ack_o``,   max 1,000 ps ``out_o`` is a majority of three
+                  ``prog_err_o``                      min 0 ps     flops, ``cfg_ack_o`` an AND of two
+                                                                   decodes, ``fault_o`` an OR of two
+                                                                   flops and the 14-bit compare of the
+                                                                   switch copies, ``fault_cause_o``
+                                                                   and ``prog_err_o`` flops. Hold: the
+                                                                   pin may not change before the clock
+                                                                   edge
 reset             ``rst_ni``                          false path   see Exceptions
 clock             ``clk_i``                           2,500 ps
 ================= =================================== ============ ====================================
+
+Hold is therefore checked at every port but the reset: an input may
+change right at the clock edge, so the input paths alone must hold off
+the block's own clock insertion delay, and the flow's hold repair sees
+those paths. The
+figures under Timing before the fix and Layout below were taken before
+the minimums were set, when the one delay per port applied to hold as
+well (every port hold check then started about 1,000 ps positive), so
+their hold slacks come from paths inside the block, not from the ports.
 
 No input reaches an output through logic. The outputs are synchronous
 to ``clk_i``: ``cfg_ack_o`` and ``fault_o`` are decodes and a compare of
@@ -105,16 +123,17 @@ relaxed clock.
 exception                        reason
 ================================ ==========================================================
 ``set_false_path -from rst_ni``  ``rst_ni`` reaches only the asynchronous clear pins of the
-                                 flops of the two reset synchronizers (``u_rst_sync``,
-                                 ``u_ready_sync``). Its assertion is asynchronous by design;
-                                 its release is re-timed by the synchronizer chains, whose
-                                 outputs are timed as ordinary paths: the block reset by
+                                 three chains of the one reset synchronizer
+                                 (``u_rst_sync``). Its assertion is asynchronous by design;
+                                 its release is re-timed by the chains, whose two 2-of-3
+                                 votes are timed as ordinary paths: the block reset by
                                  recovery and removal checks at every other flop, the ready
-                                 flag as data to the program store's write path. No path
-                                 from the pin itself is a synchronous data path. The
-                                 assertion reaches the store's write enable through the
-                                 ready flag's clear, so a write in the cycle reset falls
-                                 may leave its one word undefined (Interfaces, Reset).
+                                 flag (``ready_o``, the second vote) as data to the program
+                                 store's write path. No path from the pin itself is a
+                                 synchronous data path. The assertion reaches the store's
+                                 write enable through the chains' clear and the ready vote,
+                                 so a write in the cycle reset falls may leave its one word
+                                 undefined (Interfaces, Reset).
 ================================ ==========================================================
 
 Timing before the fix
@@ -264,7 +283,10 @@ Redundancy in the flow's netlist
 redundant register, with the counts ``make elab`` checks in a generic
 synthesis. On the netlist of ``make timing-echo_check`` for the RTL as
 landed, and on the synthesized netlist of attempt 2 (the same 30,753
-cells), all survive:
+cells), all survive (those netlists still had a second synchronizer of
+its own for the ready flag, whose six flops survived too; the ready flag
+is now the second vote of ``u_rst_sync``, so the table lists one
+synchronizer):
 
 =========================== ========= ===================================
 register                    flops     flow instance names
@@ -272,7 +294,6 @@ register                    flops     flow instance names
 output port copies          384       ``u_out.copy_q``
 output commit registers     63        ``u_out.commit_q``
 reset synchronizer chains   6         ``u_rst_sync.*``
-ready synchronizer chains   6         ``u_ready_sync.*``
 fault flops A and B         1 + 1     ``u_fault.fault_a_q``, ``fault_b_q``
 switch copies A and B       14 + 14   ``u_switch_a.*``, ``u_switch_b.*``
 pipeline pc, checker PC     6 + 6     ``u_pipe``/``u_shadow.imem_addr_o``

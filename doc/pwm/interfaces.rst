@@ -133,26 +133,53 @@ Timing
 ======
 
 One clock, ``clk_i``, 2,500 ps. I/O budget per port class (in the SDC,
-``flow/pwm/constraint.sdc``):
+``flow/pwm/constraint.sdc``), each with a maximum delay (setup side) and a
+minimum (hold side):
 
-============================ =====================================================
-port class                   budget
-============================ =====================================================
-``reg_req_i``                input delay 40% of the period (a registered neighbour
-                             on the same clock and its wiring)
-``reg_rsp_o``, ``sync_o``,   output delay 40% of the period; every one is a flop
-``soc_o``, ``irq_o``
-``pwm_hi_o``, ``pwm_lo_o``   output delay 40% from the clock (output register and
-                             the gate)
-``trip_i``, ``sync_i``       asynchronous: no input delay; the paths into the
-                             synchronizers' first flops are false paths (the
-                             synchronizer resolves them)
-``trip_i`` to ``pwm_*_o``    the asynchronous trip gate, a deliberate
-                             combinational pin-to-pin path: maximum delay
-                             1,000 ps, unclocked, so the gate is short
-``rst_ni``                   false path: it reaches only the reset synchronizer's
-                             clear pins; its release is re-timed there
-============================ =====================================================
+============================ ============ =========== ========================================
+port class                   max (setup)  min (hold)  what the figures stand for
+============================ ============ =========== ========================================
+``reg_req_i``                input delay  input delay a registered neighbour on the same
+                             1,000 ps     0 ps        clock. Max: its clock-to-output and the
+                             (40%)                    wiring. Min: its fastest
+                                                      clock-to-output plus wiring, taken as
+                                                      0 ps
+``reg_rsp_o``, ``sync_o``,   output delay output      a neighbour's setup and the wiring
+``soc_o``, ``irq_o``         1,000 ps     delay 0 ps  (max), minus its hold, taken as 0 ps
+                             (40%)                    (min); every one is a flop
+``pwm_hi_o``, ``pwm_lo_o``   output delay output      the same for a gate driver, from the
+                             1,000 ps     delay 0 ps  clock through the output register and
+                             (40%)                    the trip gate
+``trip_i``, ``sync_i``       input delay  input delay asynchronous: the bus pins' delays (an
+                             1,000 ps     0 ps        edge may come at any time, the clock
+                             (40%)                    edge included), so no port is left
+                                                      without both; their paths into flops
+                                                      are false paths (the synchronizers'
+                                                      first flops resolve them)
+``trip_i`` to ``pwm_*_o``    max delay    the pins'   the asynchronous trip gate, a deliberate
+                             3,000 ps,    0 ps        combinational pin-to-pin path, bounded
+                             clock                    unclocked so the gate is short: STA
+                             latency                  adds the trip pins' 1,000 ps input
+                             ignored                  delay to the arrival and subtracts the
+                                                      PWM pins' 1,000 ps output delay from
+                                                      the bound, so the SDC writes the two
+                                                      budgets plus the 1,000 ps pin-to-pin
+                                                      bound
+``rst_ni``                   false path               it reaches only the reset
+                                                      synchronizer's clear pins; its release
+                                                      is re-timed there
+============================ ============ =========== ========================================
+
+Hold is checked at every timed port path against those minimums: an
+input may change right at the clock edge, so the bus input paths must
+hold off the block's own clock insertion delay at the capturing flops
+(the flow's hold repair sees those paths), and an output may not change
+before the clock edge at its pin. The trip and sync pins have no timed
+path into a flop; on the trip gate the hold check is the gate's own
+delay against the two 0 ps minimums. The figures below were taken before
+the minimums were set, when the one delay per port applied to hold as
+well (every port hold check then started about 1,000 ps positive), so
+their hold slacks come from paths inside the block, not from the ports.
 
 Pre-placement timing at the slow corner (WC), default CFG (3 channels, 2
 trip inputs), from ``make timing-pwm`` (the stock OpenROAD flow through

@@ -268,27 +268,46 @@ merged data ``load_value_o``, ``shadow_value_o``; the event inputs
 Timing
 ======
 
-One clock of 2,500 ps (400 MHz) in ``flow/qei/constraint.sdc``. Port
-budgets:
+One clock of 2,500 ps (400 MHz) in ``flow/qei/constraint.sdc``. Every
+port class has a maximum delay, the setup side, and a minimum, the hold
+side:
 
-================= ===================== =====================================================
-port class        constraint            why
-================= ===================== =====================================================
-reg_req_i         input delay 1,000 ps  from a registered neighbour on the same clock: its
-                  (40%)                 clock-to-output and the wiring take 40% of the period
-reg_rsp_o, irq_o, output delay 1,000 ps into a registered neighbour: its setup and the wiring
-cmp_o             (40%)                 take 40%; every output is a flop
-enc_a_i, enc_b_i, input delay 1,000 ps  asynchronous, with no phase relation to the clock.
-enc_z_i           (40%)                 The only path is pad to the first synchronizer flop.
-                                        It is timed (no false path) with the same budget so
-                                        it stays short: the three lines keep their skew to
-                                        well under a clock and the synchronizer keeps its
-                                        full period for settling. A violation of it by the
-                                        real pin is what the synchronizer is there for.
-rst_ni            false path            reaches only the clear pins of the reset
-                                        synchronizer's flops; assertion is asynchronous by
-                                        design, release is re-timed by the synchronizer
-================= ===================== =====================================================
+================= ============ =========== =============================================
+port class        max (setup)  min (hold)  why
+================= ============ =========== =============================================
+reg_req_i         input delay  input delay from a registered neighbour on the same clock.
+                  1,000 ps     0 ps        Max: its clock-to-output and the wiring take
+                  (40%)                    40% of the period. Min: its fastest
+                                           clock-to-output plus wiring, taken as 0 ps
+reg_rsp_o, irq_o, output delay output      into a registered neighbour; every output is
+cmp_o             1,000 ps     delay 0 ps  a flop. Max: its setup and the wiring take
+                  (40%)                    40%. Min: minus its hold time, taken as 0 ps
+enc_a_i, enc_b_i, input delay  input delay asynchronous, with no phase relation to the
+enc_z_i           1,000 ps     0 ps        clock. The only path is pad to the first
+                  (40%)                    synchronizer flop. It is timed (no false
+                                           path) with the bus pins' delays so it stays
+                                           short: the three lines keep their skew to
+                                           well under a clock and the synchronizer keeps
+                                           its full period for settling. An edge may
+                                           come at any time, the clock edge included,
+                                           hence the 0 ps minimum. A violation of it by
+                                           the real pin is what the synchronizer is
+                                           there for.
+rst_ni            false path               reaches only the clear pins of the reset
+                                           synchronizer's flops; assertion is
+                                           asynchronous by design, release is re-timed
+                                           by the synchronizer
+================= ============ =========== =============================================
+
+Hold is checked at every port against those minimums: an input may
+change right at the clock edge, so the input paths, the encoder lines'
+included, must hold off the block's own clock insertion delay at the
+capturing flop, and the flow's hold repair sees those paths; an output
+may not change before the clock edge at its pin. The figures under
+Measured were taken before the minimums were set, when the one delay per
+port applied to hold as well (every port hold check then started about
+1,000 ps positive), so their hold slacks come from paths inside the
+block, not from the ports.
 
 Before placement the flow's resets are unbuffered, so the figures below
 time data pins only.

@@ -323,26 +323,47 @@ Timing
 ======
 
 One clock, ``clk_i``, 2,500 ps. I/O budget per port class (the SDC,
-``flow/snslink/constraint.sdc``):
+``flow/snslink/constraint.sdc``), each with a maximum delay (setup side)
+and a minimum (hold side):
 
-============================== =====================================================
-port class                     budget
-============================== =====================================================
-``reg_req_i``                  input delay 40% of the period (a registered neighbour
-                               on the same clock and its wiring)
-``reg_rsp_o``, ``irq_o``,      output delay 40% of the period; every one is a flop
-``link_fault_o``,
-``res_valid_o``, ``res_o``
-``sck_o``, ``cs_no``,          output delay 40%; each is a flop driving the pin
-``mosi_o``                     directly, so SCK, CS and MOSI leave with the same
-                               clock-to-output
-``miso_i``, ``trig_i``         asynchronous: no input delay; the path into the
-                               synchronizer's first flop is a false path (the
-                               synchronizer resolves it); the sample delay D
-                               absorbs the board's round trip
-``rst_ni``                     false path: it reaches only the reset synchronizer's
-                               clear pins; its release is re-timed there
-============================== =====================================================
+============================== ============ =========== ======================================
+port class                     max (setup)  min (hold)  what the figures stand for
+============================== ============ =========== ======================================
+``reg_req_i``                  input delay  input delay a registered neighbour on the same
+                               1,000 ps     0 ps        clock. Max: its clock-to-output and
+                               (40%)                    the wiring. Min: its fastest
+                                                        clock-to-output plus wiring, taken as
+                                                        0 ps
+``reg_rsp_o``, ``irq_o``,      output delay output      a neighbour's setup and the wiring
+``link_fault_o``,              1,000 ps     delay 0 ps  (max), minus its hold, taken as 0 ps
+``res_valid_o``, ``res_o``     (40%)                    (min); every one is a flop
+``sck_o``, ``cs_no``,          output delay output      the same for the sensor cable; each is
+``mosi_o``                     1,000 ps     delay 0 ps  a flop driving the pin directly, so
+                               (40%)                    SCK, CS and MOSI leave with the same
+                                                        clock-to-output
+``miso_i``, ``trig_i``         input delay  input delay asynchronous: the bus pins' delays (an
+                               1,000 ps     0 ps        edge may come at any time, the clock
+                               (40%)                    edge included), so no port is left
+                                                        without both; the path into each
+                                                        synchronizer's first flop is a false
+                                                        path (the synchronizer resolves it);
+                                                        the sample delay D absorbs the
+                                                        board's round trip
+``rst_ni``                     false path               it reaches only the reset
+                                                        synchronizer's clear pins; its release
+                                                        is re-timed there
+============================== ============ =========== ======================================
+
+Hold is checked at every timed port path against those minimums: a bus
+input may change right at the clock edge, so the input paths must hold
+off the block's own clock insertion delay at the capturing flops (the
+flow's hold repair sees those paths), and an output may not change
+before the clock edge at its pin. ``miso_i`` and ``trig_i`` reach only
+their synchronizers' first flops, so no timed path starts at them. The
+figures below were taken before the minimums were set, when the one
+delay per port applied to hold as well (every port hold check then
+started about 1,000 ps positive), so their hold slacks come from paths
+inside the block, not from the ports.
 
 Pre-placement timing at the slow corner (WC), default CFG, from ``make
 timing-snslink`` (the stock OpenROAD flow through floorplan, then the ten

@@ -236,28 +236,48 @@ the crossings would go untimed (checked on a two-flop test netlist: with
 the groups, ``report_checks`` finds no path; without them, the path meets
 its bound).
 
-============================ =====================================================
-port class or path           budget
-============================ =====================================================
-``reg_req_i``                input delay 40% of the bus period (a registered
-                             neighbour on clk_i and its wiring)
-``reg_rsp_o``, ``irq_o``     output delay 40% of the bus period; both are flops
-``rst_req_o``                output delay 40% of the watchdog period against
-                             wdg_clk_i; a flop, read by a reset controller
-``rst_ni``, ``por_ni``       false paths: they reach only the reset
-                             synchronizers' clear pins (and the AND that merges
-                             them); their release is re-timed there
-crossings                    every path between the two clocks is bounded with
-                             ``set_max_delay -ignore_clock_latency`` (OpenSTA's
-                             datapath-only form) of 2,500 ps (the faster
-                             period), hold not checked: the toggles into the
-                             synchronizers'
-                             first stages and the payloads ``cmd_q`` to
-                             ``cmd_cap_q`` and ``snap_q`` to ``mirror_q``. The
-                             payloads must settle before the synchronized toggle
-                             loads them, at least two destination periods later;
-                             one bus period keeps the skew between payload bits
-                             far below that
-============================ =====================================================
+============================ ============ =========== ========================================
+port class or path           max (setup)  min (hold)  what the figures stand for
+============================ ============ =========== ========================================
+``reg_req_i``                input delay  input delay a registered neighbour on clk_i. Max:
+                             1,000 ps     0 ps        its clock-to-output and the wiring, 40%
+                             (40% of the              of the bus period. Min: its fastest
+                             bus period)              clock-to-output plus wiring, taken as
+                                                      0 ps
+``reg_rsp_o``, ``irq_o``     output delay output      into a neighbour on clk_i; both are
+                             1,000 ps     delay 0 ps  flops. Max: its setup and the wiring.
+                             (40% of the              Min: minus its hold, taken as 0 ps
+                             bus period)
+``rst_req_o``                output delay output      against wdg_clk_i, into a reset
+                             8,000 ps     delay 0 ps  controller; a flop. Max: its setup and
+                             (40% of the              the wiring. Min: minus its hold, taken
+                             watchdog                 as 0 ps
+                             period)
+``rst_ni``, ``por_ni``       false paths              they reach only the reset
+                                                      synchronizers' clear pins (and the AND
+                                                      that merges them); their release is
+                                                      re-timed there
+crossings                    max delay    hold not    every path between the two clocks,
+                             2,500 ps     checked     ``set_max_delay -ignore_clock_latency``
+                             (the faster              (OpenSTA's datapath-only form): the
+                             period)                  toggles into the synchronizers' first
+                                                      stages and the payloads ``cmd_q`` to
+                                                      ``cmd_cap_q`` and ``snap_q`` to
+                                                      ``mirror_q``. The payloads must settle
+                                                      before the synchronized toggle loads
+                                                      them, at least two destination periods
+                                                      later; one bus period keeps the skew
+                                                      between payload bits far below that
+============================ ============ =========== ========================================
+
+Hold is checked at every port against those minimums, each against its
+port's own clock: a bus input may change right at the clk_i edge, so the
+input paths must hold off the block's own clock insertion delay at the
+capturing flops (the flow's hold repair sees those paths), and an output
+may not change before its clock's edge at the pin. The figures in
+Verification were taken before the minimums were set, when the one delay
+per port applied to hold as well (every port hold check then started
+about 1,000 ps positive, 8,000 ps at ``rst_req_o``), so their hold
+slacks come from paths inside the block, not from the ports.
 
 Pre-placement timing figures (``make timing-wdog``) are in Verification.
