@@ -194,8 +194,9 @@ cycle w is used from w + 1 on.
    points while ``chop`` is 1.
 
 9. **Engage.** If ``release_X`` falls in cycle e, the switch is 0 in e + 1
-   and state is OFF in e + 1. Both channels' views fall in the same cycle,
-   so both switches go off together. From the pins: the first engage
+   and state is OFF in e + 1. Both channels' views fall in the same cycle
+   in simulation, so both switches go off together; in silicon they may go
+   off a cycle apart (rule 3). From the pins: the first engage
    sample at the end of c gives the switch off in c + 3 + F_c.
 
 10. **Readback** (per switch; feedback filtered with length ``F_f``,

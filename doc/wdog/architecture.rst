@@ -460,8 +460,13 @@ sys_ok``. Consequences, exact in bus edges:
   reset, ``STATE.BUSY`` reads 1 and a write to a watchdog-domain or
   lockable register answers a bus error (Registers, Bus errors).
 
-The two windows are exact in simulation and at the release. The
-assertion is asynchronous: in silicon the registers' synchronized reset
+The two windows are exact in simulation, and at the release when the
+system reset is released alone. At power-on the bus registers' two
+reset synchronizers (``u_bus_por_rst`` on ``por_ni``, ``u_bus_sys_rst``
+on ``por_ni`` and ``rst_ni``) may release an edge apart in silicon, so
+``sys_ok`` may rise one edge later than above; ``STATE.BUSY`` is then
+still held by the first snapshot, which comes later, so no pin or bus
+answer changes. The assertion is asynchronous: in silicon the registers' synchronized reset
 may fall close enough to an edge that ``u_sys_sync``'s first stage takes
 it one edge later, so ``sys_ok`` may fall at the third edge and a request
 in the third cycle of a system reset may also be sent. ``u_sys_sync`` is

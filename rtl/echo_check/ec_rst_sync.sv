@@ -33,9 +33,9 @@ module ec_rst_sync #(
     assign chain_out[c] = sync_q[c][STAGES-1];
   end
 
-  // All three chains clear together and release at the same edge, so the
-  // vote changes monotonically and cannot glitch; a single chain that an
-  // upset has moved is outvoted and refills within STAGES edges.
+  // Each chain clears at once and then only rises (in silicon one may rise an
+  // edge apart), so the vote is monotonic and cannot glitch; a single chain
+  // that an upset has moved is outvoted and refills within STAGES edges.
   assign rst_no = (chain_out[0] & chain_out[1]) | (chain_out[1] & chain_out[2])
       | (chain_out[0] & chain_out[2]);
 
