@@ -8,13 +8,28 @@ Block diagram
 One clock domain. Active-low asynchronous reset, asserted asynchronously
 and released through a two-flop synchronizer, built as three chains and
 a 2-of-3 vote so that one upset in it neither resets the block nor holds
-it in reset. A second synchronizer of the same build, released at the
-same edge, gives the ready flag that keeps the program store's write path
-(which has no reset) shut while the block is in reset. Two machines share
-one program store and one input sample::
+it in reset. A second 2-of-3 vote over the same three chains gives the
+ready flag that keeps the program store's write path (which has no
+reset) shut while the block is in reset.
 
-   rst_ni --> ec_rst_sync x2: block reset, and the ready flag that
-              masks prog_req_i.valid while the block is in reset
+There is one synchronizer of ``rst_ni``, not one for the block and one
+for the write path: two independent synchronizers of one asynchronous
+input each release cleanly, but may release an edge apart (a first stage
+that resolves late, or skew of ``rst_ni`` across their clear pins), so
+the first allowed write could be lost, or a write could land while the
+block is still in reset. The ready flag is a vote of the block reset's
+own chain flops, so the write path and the block leave reset at the same
+edge in every case. The flag is data: it masks the request's valid and
+clears no flop, and in the RTL it reads the chain flops through its own
+vote, never the reset net. A generic Yosys synthesis merges the two equal
+votes into one gate, so in that netlist the write path's AND reads the
+reset net as data; that moves no edge.
+
+Two machines share one program store and one input sample::
+
+   rst_ni --> ec_rst_sync: three chains, two votes: the block reset,
+              and the ready flag that masks prog_req_i.valid while the
+              block is in reset
 
                       +-----------------------------+
    prog_req_i ------->| ec_prog_store               |---> prog_err_o
@@ -58,7 +73,8 @@ ec_switch_ctrl run-time bank switch sequencer; two copies
 ec_fault_ctrl  fault latch, cause record
 ec_out_ports   eight output registers, three copies with a commit register
                each, bitwise vote
-ec_rst_sync    reset synchronizer
+ec_rst_sync    reset synchronizer: three chains, the block reset's vote and
+               the ready flag's vote
 echo_check     top level
 ============== ===============================================================
 
@@ -388,8 +404,9 @@ A write in cycle 0 of a switch (the request is not yet
 captured) to the bank being switched to is accepted. A write presented
 while the block is in reset (``rst_ni`` low, or the two release cycles) is
 dropped without ``prog_err_o``: the top level masks the request's valid
-bit with the ready flag of the second reset synchronizer, a flop output
-cleared by the reset and set at the edge that releases the block.
+bit with the ready flag, the reset synchronizer's second vote of its
+three chain flops, cleared by the reset and set at the edge that releases
+the block (the block reset's 2-of-3 function of the same flops).
 
 The guard reads both switch copies: the engine counts as started, and a
 switch as pending, when either copy says so, so an upset in either flag
@@ -518,9 +535,9 @@ slots. Every other bit is covered:
   copy difference raises ``fault_o`` in the cycle it can first show;
 * state that opens a path (fetch, the store's write guard) reads both
   switch copies on the protective side;
-* the reset synchronizer and the ready synchronizer are three chains and
-  a vote each: an upset in one chain is outvoted and the chain refills
-  within two edges.
+* the reset synchronizer is three chains read by two votes (the block
+  reset and the ready flag): an upset in one chain is outvoted in both
+  and the chain refills within two edges.
 
 The campaign that measures this (method, population per unit, window,
 figures and deliberate test bugs) is on the Upset campaign page. The
@@ -597,10 +614,11 @@ one by one); each row gives the outcome for a single upset.
      - masked (load cycle); flagged (otherwise)
    * - a synchronizer-chain upset during release
      - one of the three chains released one edge early or late, or a
-       stage flipped after release, is outvoted by the other two: the
-       block reset and the ready flag release at the same edge as without
-       the upset, and the chain refills within two edges. While ``rst_ni``
-       is low the flops are held cleared
+       stage flipped after release, is outvoted by the other two in both
+       votes: the block reset and the ready flag, two votes of the same
+       three flops, release together at the same edge as without the
+       upset, and the chain refills within two edges. While ``rst_ni`` is
+       low the flops are held cleared
      - masked
 
 Found by the same reasoning and closed in the RTL: the bank selects were

@@ -182,10 +182,10 @@ banks are writable, and the first switch starts it. The program arrays
 have no reset: they hold their words through a reset. A block in reset
 ignores its inputs: a program write presented while ``rst_ni`` is low or
 in the two release cycles is dropped, and ``prog_err_o`` stays low. The
-write path reads a ready flag for this, the output of a second reset
-synchronizer (``u_ready_sync``) released at the same edge as the block,
-never the reset net itself; the third rising edge that sees ``rst_ni``
-high is the first to take a program write, as it is for ``cfg_req_i``.
+write path reads a ready flag for this, a second vote of the block
+reset's synchronizer chains (``u_rst_sync`` ``ready_o``), released at the
+same edge as the block; the third rising edge that sees ``rst_ni`` high
+is the first to take a program write, as it is for ``cfg_req_i``.
 A write in the cycle in which ``rst_ni`` falls may leave its one word
 old, new or mixed (the ready flag falls asynchronously); the host
 reloads the program after a reset.
@@ -585,10 +585,14 @@ clk_i    in    logic
 rst_ni   in    logic   asynchronous reset in
 rst_no   out   logic   low at once with rst_ni; high after STAGES rising
                        edges that see rst_ni high
+ready_o  out   logic   the ready flag: equal to rst_no in every cycle, a
+                       vote of its own for use as data, never as a reset
 ======== ===== ======= =====================================================
 
 Inside: three chains of STAGES flops (``sync_q[c]``, generate blocks
-``gen_copy[c]``) and a 2-of-3 vote of their last stages drives rst_no.
+``gen_copy[c]``); two 2-of-3 votes of their last stages drive rst_no and
+ready_o, so both release at the same edge and one upset chain is
+outvoted in both.
 
 Top-level wiring
 ================
@@ -597,8 +601,8 @@ Top-level wiring
 signal                       source
 ============================ =====================================================
 reset of every unit          ec_rst_sync ``u_rst_sync`` ``rst_no``
-program write ready          a second ec_rst_sync, ``u_ready_sync``, on the raw
-                             reset; its ``rst_no`` is data only
+program write ready          ec_rst_sync ``u_rst_sync`` ``ready_o`` (a second vote
+                             of the same chains); data only
 input sample                 ``in_i`` registered every cycle, reset to 0; to the
                              pipeline's ``in_sample_i``
 store port A                 pipeline ``imem_bank_o``, ``imem_addr_o``

@@ -136,9 +136,9 @@ u_switch_b       ec_switch_ctrl 14    ``status_q``
 u_fault          ec_fault_ctrl  6     ``fault_a_q``, ``fault_b_q``, ``cause_q`` 4
 u_out            ec_out_ports   447   ``copy_q`` 3 x 128, ``commit_q`` 3 x 21
 u_store          ec_prog_store  1     ``prog_err_q``
-u_rst_sync       ec_rst_sync    6     ``sync_q``: three chains of two
-u_ready_sync     ec_rst_sync    6     ``sync_q``: three chains of two
-all                             1,371 of the 5,643 flop bits of the synthesis
+u_rst_sync       ec_rst_sync    6     ``sync_q``: three chains of two, read by
+                                      the block reset's and the ready flag's votes
+all                             1,365 of the 5,637 flop bits of the synthesis
 ================ ============== ===== ===============================================
 
 Observation window
@@ -154,8 +154,8 @@ retired instruction reads it and its result depends on the wrong bit
 until then nothing reaches a pin. The random programs read R0 to R5 most
 and the other registers seldom, and the tail has no switch, so no clearing
 load resets a corrupted file there. The longest upset-to-``fault_o``
-latency measured over the campaign is 416 cycles, about a fifth of the
-shortest window. An upset whose corruption is still in architectural state
+latency measured over the campaign is 269 cycles, about a seventh of
+the shortest window. An upset whose corruption is still in architectural state
 at the end of its window is latent and counted on its own line: a longer
 window can move a latent upset to flagged (or, for a design fault,
 missed), but not a flagged or missed one, nor a masked one whose whole flop
@@ -210,44 +210,44 @@ the run list (draw seed 1, 2,000 upsets over the eight workloads of
 ============== ====== ====== ======= ======
 unit           masked latent flagged missed
 ============== ====== ====== ======= ======
-u_pipe            102      0      45      0
-u_pipe.u_rf       518     14      39      0
-u_shadow            0      0      11      0
-u_shadow.u_rf     499     16      46      0
-u_switch_a          0      0      23      0
-u_switch_b          0      0      29      0
-u_fault             6      0       6      0
-u_out             655      0       0      0
+u_pipe            100      0      46      0
+u_pipe.u_rf       494      8      32      0
+u_shadow            0      0      12      0
+u_shadow.u_rf     542     14      39      0
+u_switch_a          0      0      24      0
+u_switch_b          0      0      19      0
+u_fault             9      0       1      0
+u_out             668      0       0      0
 u_store             1      0       0      0
-u_rst_sync         12      0       0      0
-u_ready_sync        8      0       0      0
-all              1801     30     199      0
+u_rst_sync         13      0       0      0
+all              1827     22     173      0
 ============== ====== ====== ======= ======
 
 The masked column includes the latent ones. Further lines of the same run:
 
-* latent: 30, all in a register file entry (14 in the pipeline's, 16 in
+* latent: 22, all in a register file entry (8 in the pipeline's, 14 in
   the checker's) that no retired result depended on before the end of the
   window;
-* flagged: 199, none of them through the safe-side rule in this draw; the
-  longest upset-to-``fault_o`` latency is 416 cycles;
+* flagged: 173, none of them through the safe-side rule in this draw; the
+  longest upset-to-``fault_o`` latency is 269 cycles;
 * diagnostic pins (counted up to the cycle a run ends): ``prog_err_o``
-  differed in 1 upset, ``fault_cause_o`` in 147; no masked upset ended with
+  differed in 2 upsets, ``fault_cause_o`` in 138; no masked upset ended with
   the program store or any other flop differing from the recording;
 * controls: for all eight workloads the replay from reset and the restore
   without a flip equal the recording in every cycle; every upset-free run
   passes the top bench's checks (1,501 to 2,366 retirements each).
 
-Run time: the campaign takes about 8 to 11 s of CPU in one process (40
-to 100 s of wall time on a shared machine loaded well over its core count);
-the flop list takes about a second of Yosys, and the bench's Verilator
-build (``--public-flat-rw``) about a minute and a half of CPU.
+Run time, in the run of these figures: the campaign took 15.6 s of CPU
+in one process (63 s of wall time beside the focused run on a shared
+machine with a layout running); the flop list took 0.7 s of Yosys, and
+the bench's Verilator build (``--public-flat-rw``) 48 s of wall time with
+two compile jobs. Times vary with the machine and its load.
 
 Focused run
 -----------
 
 A uniform draw reaches some windows too rarely to test them: a bank
-select (2 of 1,371 bits) in the four drain cycles of a switch, a switch
+select (2 of 1,365 bits) in the four drain cycles of a switch, a switch
 copy or a fault flop in the load and ack cycles, the checker's taken flag
 in a load cycle. ``+focus=`` lists flop variables; for each, every bit is
 drawn from that variable, and the cycle from the running part or, for a
@@ -275,7 +275,7 @@ u_pipe.br_target_q     running part 173    27      0      the target is used onl
                                                           taken branch
 ====================== ============ ====== ======= ====== ==========================================
 
-The focused run takes about 6.5 s of CPU. Earlier explorations of 800
+The focused run took 9.7 s of CPU. Earlier explorations of 800
 upsets each (not in the run list, cycles over the running part) gave the
 same picture: both bank selects 800 of 800 flagged, both switch copies 800
 of 800 flagged, ``u_pipe.rt_q`` 562 masked, 238 flagged, 0 missed.
@@ -324,7 +324,7 @@ Bank select flipped in the load cycle (closed)
 Deliberate test bugs
 ====================
 
-These are deliberate test bugs, each applied by hand to a copy of the RTL
+These are deliberate test bugs, each applied to a copy of the RTL
 outside the repository and never to the product, to show that the campaign
 can fail. Each copy ran the bench's whole run list, the campaign (same
 seeds, 2,000 upsets) and the focused run, on the RTL of this page's
@@ -342,25 +342,25 @@ figures.
    * - ec_out_ports.sv
      - ``assign out_o = voted;``
      - ``assign out_o = copy_q[0];`` (one copy drives the pins unvoted)
-     - 1820 of 2000 (91.00%), 180 misses listed: 178 in u_out.copy_q, 2 in u_out.commit_q
+     - 1808 of 2000 (90.40%), 192 misses listed: 189 in u_out.copy_q, 3 in u_out.commit_q
      - passes (none of its variables drives a pin unvoted)
      - fails (campaign)
    * - echo_check.sv
      - ``assign switch_mismatch = sw_a_compared != sw_b_compared;``
      - ``assign switch_mismatch = 1'b0;`` (switch copies not compared)
-     - 1997 of 2000 (99.85%), 3 misses listed, all in u_switch_b.status_q
+     - 1995 of 2000 (99.75%), 5 misses listed: 2 in u_switch_a.status_q, 3 in u_switch_b.status_q; the line passes (99% or more)
      - u_switch_a.status_q 33 and u_switch_b.status_q 30 misses in 200 each
-     - fails (both runs)
+     - fails (focused run)
    * - echo_check.sv
      - ``assign bank_mismatch   = !recovery_load && (pipe_bank != shadow_bank);``
      - ``assign bank_mismatch   = 1'b0;`` (bank selects not compared)
-     - 2000 of 2000 (100.00%): no bank select upset fell in a drain
+     - 2000 of 2000 (100.00%), every class count equal to the product's
      - u_pipe.bank_q 4 and u_shadow.bank_q 2 misses in 200 each (the drain class under Misses)
      - fails (focused run)
    * - ec_shadow.sv
      - the zero-flag line below, and ``mismatch.pc_mismatch     = !load_i && ((pc_q != vpc_i) || (taken_q != br_taken_i));``
      - ``assign zero_differs = 1'b0;`` and ``mismatch.pc_mismatch     = !load_i && (pc_q != vpc_i);`` (neither the zero flag nor BR's taken flag compared)
-     - 2000 of 2000 (100.00%)
+     - 2000 of 2000 (100.00%), over 1,364 targets (``u_shadow.taken_q`` removed by synthesis)
      - stops before its first upset: synthesis removes the now unused ``u_shadow.taken_q``, which the run list names; with that variable left out, u_pipe.br_taken_q has 3 misses in 200
      - fails (focused run)
    * - ec_shadow.sv
@@ -372,13 +372,15 @@ figures.
    * - echo_check.sv
      - ``assign cfg_ack_o = sw_a_ack && sw_b_ack;``
      - ``assign cfg_ack_o = sw_a_ack;`` (ack from one copy)
-     - 2000 of 2000 (100.00%)
+     - 2000 of 2000 (100.00%), every class count equal to the product's
      - passes
      - passes: not caught
 
-Four of the six make ``make test`` fail: two through the campaign itself,
-two only through the focused run, whose windows (a bank select in a
-drain, the branch flags) the uniform draw reaches too rarely. Two are not
+Four of the six make ``make test`` fail: one through the campaign itself,
+three only through the focused run, whose windows (a switch copy in the
+load and ack cycles, a bank select in a drain, the branch flags) the
+uniform draw reaches too rarely: with the switch copies not compared the
+campaign line still passes at 99.75%, its five misses printed. Two are not
 caught, for a reason in the design. With the zero-flag compare removed,
 BR's taken-flag compare still flags every single zero-flag upset, one
 cycle later: for single upsets the two compares overlap (a focused run of

@@ -220,7 +220,10 @@ included, four side by side: 8 min 37 s of wall time, all passed) on the
 shared 8-core machine while a layout and other builds ran beside it (load
 average 16 to 19); they vary by a factor of two or more with the load.
 An earlier run on a quieter machine took 60 s, 2 s, 64 s, 62 s, 11 s and
-203 s for the six ``ec_core_formal`` runs.
+203 s for the six ``ec_core_formal`` runs. The six ``ec_top_formal`` rows
+are from ``make formal-<name>`` runs, one at a time, on the RTL whose
+ready flag is a second vote of the block reset's chains (load average 5
+to 9).
 
 ==================== ===== =============== ===== ============== ===== =====================================
 run                  mode  engine          depth result         time  what it shows
@@ -241,23 +244,23 @@ ivpc_reference_xfail bmc   smtbmc bitwuzla 14    fail, expected 38 s  the refere
                                                                       8, with a drain bubble (Architecture,
                                                                       Virtual PC)
 ec_core_cover        cover smtbmc bitwuzla 30    pass           514 s every cover below is reached
-ec_top_switch        prove smtbmc bitwuzla 1     pass           13 s  the switch timeline of both copies
+ec_top_switch        prove smtbmc bitwuzla 1     pass           2 s   the switch timeline of both copies
                                                                       and ``cfg_ack_o``; the copies agree
-ec_top_fault         prove smtbmc bitwuzla 1     pass           3 s   the fault latch and its cause, fetch
+ec_top_fault         prove smtbmc bitwuzla 1     pass           2 s   the fault latch and its cause, fetch
                                                                       stopped while faulted, the bank
                                                                       compare (not in a recovery load)
-ec_top_out           prove smtbmc bitwuzla 1     pass           15 s  ``out_o`` moves only by a checked
+ec_top_out           prove smtbmc bitwuzla 1     pass           4 s   ``out_o`` moves only by a checked
                                                                       write or to SAFE_OUT, is safe after
                                                                       a mismatch, and is the vote
-ec_top_guard         prove smtbmc bitwuzla 1     pass           84 s  no write reaches an active or a
+ec_top_guard         prove smtbmc bitwuzla 1     pass           29 s  no write reaches an active or a
                                                                       pending bank or lands in reset;
                                                                       ``prog_err_o`` exactly for a dropped
                                                                       write
-ec_top_compare       prove smtbmc bitwuzla 1     pass           4 s   for any pair of switch-copy states:
+ec_top_compare       prove smtbmc bitwuzla 1     pass           2 s   for any pair of switch-copy states:
                                                                       the PC and switch causes and
                                                                       ``fault_o`` are the specification's
                                                                       compares of the banks and the copies
-ec_top_cover         cover smtbmc bitwuzla 24    pass           45 s  every cover of Top-level control is
+ec_top_cover         cover smtbmc bitwuzla 24    pass           30 s  every cover of Top-level control is
                                                                       reached
 ==================== ===== =============== ===== ============== ===== =====================================
 
@@ -386,11 +389,11 @@ Top-level control
 -----------------
 
 The harness ``ec_top_formal`` instantiates the whole of ``echo_check``:
-both reset synchronizers, the program store, both machines, both switch
-controller copies, the fault latch and the output ports, as the block is
-built. Every pin is free in every cycle (``rst_ni`` is low in the first
-step only; nothing is assumed of the switch handshake or of program
-writes). The proof script cuts four top-level nets with Yosys
+the reset synchronizer (both its votes), the program store, both
+machines, both switch controller copies, the fault latch and the output
+ports, as the block is built. Every pin is free in every cycle
+(``rst_ni`` is low in the first step only; nothing is assumed of the
+switch handshake or of program writes). The proof script cuts four top-level nets with Yosys
 ``cutpoint``: the checker's mismatch causes, its checked-write strobe,
 port index and data. The solver drives them freely, so these proofs hold
 for any verdict and any write stream the checker could give, including
@@ -483,11 +486,11 @@ ec_top_out     ``out_o`` equals the model                each copy's commit regi
                the bitwise majority of the copies
                (``a_out_vote``), which agree
                (``a_out_copies_equal``)
-ec_top_guard   each bank changes only by an accepted     the write path's ready flag is the
-               write, at its address (``a_guard_bank0``, synchronized reset
-               ``a_guard_bank1``); no write enable at an (``a_ready_is_reset``)
-               active or the pending bank
-               (``a_guard_we_active``,
+ec_top_guard   each bank changes only by an accepted     none of its own (the switch group
+               write, at its address (``a_guard_bank0``, only): the ready flag and the block
+               ``a_guard_bank1``); no write enable at an reset are two votes of the same three
+               active or the pending bank                chain flops, so no state of the
+               (``a_guard_we_active``,                   induction can set them apart
                ``a_guard_we_pending``); ``prog_err_o``
                high exactly in the cycle after a dropped
                write (``a_prog_err_exact``); nothing

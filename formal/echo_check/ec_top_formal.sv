@@ -489,9 +489,6 @@ module ec_top_formal #(
       a_guard_reset :
       assert (!checks_on || !prev_checks_q || prev_run_q ||
               (bank0 == prev_bank0_q && bank1 == prev_bank1_q && !prog_err));
-      // Lemma for the induction: the write path's ready flag is the
-      // synchronized reset (same chains, same release edge).
-      a_ready_is_reset : assert (u_dut.u_ready_sync.sync_q == u_dut.u_rst_sync.sync_q);
 `endif
     end
   end
