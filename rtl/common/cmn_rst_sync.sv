@@ -29,11 +29,27 @@ module cmn_rst_sync #(
     else $fatal(1, "cmn_rst_sync: STAGES must be at least 2 for metastability settling");
   end
 
+  // Set by the raw reset without waiting for an edge, cleared by the next
+  // edge that sees rst_ni high: sampled high at an edge, it tells that the
+  // raw reset was low at some time since the previous edge, which a
+  // disable iff evaluated only at the edges (as the simulator does) misses.
+  logic rst_low_seen_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rst_low_seen_q <= 1'b1;
+    end else begin
+      rst_low_seen_q <= 1'b0;
+    end
+  end
+
+  // verilog_format: off
   // Once released, the synchronized reset holds until the raw reset asserts
-  // (a raw reset between two edges disables the check through disable iff).
+  // again, however short the raw reset and wherever it falls between edges.
   a_release_holds :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_no |=> rst_no)
+  assert property (@(posedge clk_i)
+    rst_no ##1 (rst_ni && !rst_low_seen_q) |-> rst_no)
   else $error("cmn_rst_sync: rst_no fell without rst_ni");
+  // verilog_format: on
 `endif
 
 endmodule
