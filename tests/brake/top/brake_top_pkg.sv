@@ -16,6 +16,11 @@ package brake_top_pkg;
   localparam int unsigned F_F = TB_CFG.fb_filt;
   localparam int unsigned REQUIRED_OFF_CLOCKS = 2;
   localparam int unsigned HIST = 16;
+  // The reset pulse of test reset_glitch, in time units after a rising
+  // edge: the clock is high for 5 and low for 5, so the pulse falls 1 into
+  // the low phase and rises 2 later, before the next rising edge.
+  localparam int unsigned GLITCH_FALL = 6;
+  localparam int unsigned GLITCH_WIDTH = 2;
 
   // Edge classes of a switch output, for the timing ledgers.
   typedef enum int {
@@ -1786,6 +1791,114 @@ package brake_top_pkg;
       drain(F_C + 8);
     endtask
 
+    // The pins while a reset is applied (Interfaces): both switches off,
+    // fault_o 1 (the latches are set by the reset), irq_o and the response 0.
+    function void expect_pins_in_reset(string when);
+      expect_true(
+          vif.sw_a === 1'b0 && vif.sw_b === 1'b0 && vif.fault === 1'b1 &&
+                      vif.irq === 1'b0 && bvif.rsp.valid === 1'b0,
+          $sformatf(
+          "%s: sw_a %b sw_b %b fault %b irq %b rsp.valid %b; 0 0 1 0 0 due",
+          when,
+          vif.sw_a,
+          vif.sw_b,
+          vif.fault,
+          vif.irq,
+          bvif.rsp.valid
+          ));
+    endfunction
+
+    // rst_ni low for GLITCH_WIDTH from GLITCH_FALL after the edge just
+    // passed, so no edge sees it low; the pins are checked just before the
+    // fall, during the pulse and after it. The model takes the reset at
+    // once: the next edge compares the design in reset.
+    task automatic reset_glitch_pulse();
+      fork
+        begin
+          #(GLITCH_FALL);
+          expect_true((vif.sw_a === 1'b1 || vif.sw_b === 1'b1) && vif.fault === 1'b0, $sformatf(
+                      "sw_a %b sw_b %b fault %b just before the reset pulse: released and no fault due",
+                      vif.sw_a,
+                      vif.sw_b,
+                      vif.fault
+                      ));
+          vif.rst_n = 1'b0;
+          #1;
+          expect_pins_in_reset("1 time unit into the reset pulse");
+          #(GLITCH_WIDTH - 1);
+          vif.rst_n = 1'b1;
+          #1;
+          expect_pins_in_reset("after the reset pulse, before the next edge");
+        end
+      join_none
+      model.reset();
+      rst_quiet_left = 4;
+      resets++;
+    endtask
+
+    // A reset pulse shorter than a cycle between two edges, in the hold
+    // with the coil energized, after 20 cycles with no bus request:
+    // switches off and fault_o 1 at once, requests dropped up to the second
+    // edge after the pulse and answered from the third, reset values, and
+    // the restart interlock: engage, clear, release as after any reset.
+    task automatic test_reset_glitch();
+      longint signed c;
+      longint signed t;
+      test_name = "reset_glitch";
+      bus_rate  = 0;
+      start_clean(40, 20, 300, 20, 12);
+      release_both(c, t);
+      run(400);
+      expect_true(vif.cb.sw_a === 1'b1, "not released before the reset pulse");
+      drain(20);
+      reset_glitch_pulse();
+      // No request at the first edge after the pulse; a read of ID at the
+      // second (the block is still in reset there) and at the third (the
+      // first edge to sample the bus).
+      plan_idle(1);
+      plan_req(rd(A_ID));
+      plan_read(A_ID, 32'h4252_0001);
+      for (int unsigned edge_idx = 1; edge_idx <= 4; edge_idx++) begin
+        tick();
+        expect_true(vif.cb.sw_a === 1'b0 && vif.cb.sw_b === 1'b0 && vif.cb.fault === 1'b1,
+                    $sformatf(
+                    "edge %0d after the reset pulse: sw_a %b sw_b %b fault %b; 0 0 1 due",
+                    edge_idx,
+                    vif.cb.sw_a,
+                    vif.cb.sw_b,
+                    vif.cb.fault
+                    ));
+        if (edge_idx < 4) begin
+          expect_true(bvif.cb.rsp.valid === 1'b0, $sformatf(
+                      "edge %0d after the reset pulse: a response to a request the block had to drop",
+                      edge_idx
+                      ));
+        end else begin
+          expect_true(bvif.cb.rsp.valid === 1'b1, "no response to the read at the third edge");
+        end
+      end
+      run(8);
+      plan_read(A_STATUS, 32'h001);
+      plan_read(A_CAUSE, 32'h001);
+      plan_read(A_CTRL, 32'h0);
+      plan_read(A_IRQ_EN, 32'h0);
+      plan_read(A_DISC, TB_CFG.disc_reset);
+      plan_read(A_SETTLE, TB_CFG.settle_reset);
+      plan_read(A_PULLIN, TB_CFG.pullin_reset);
+      plan_read(A_STEP, TB_CFG.step_reset);
+      plan_read(A_DUTY, TB_CFG.duty_reset);
+      drain(20);
+      expect_true(vif.cb.sw_a === 1'b0, "a switch on after a reset pulse without a clear");
+      plan_commands(1'b0, 0, 1'b1);
+      drain(F_C + 8);
+      plan_req(wr(A_CLEAR, KEY), 0);
+      drain(3);
+      release_both(c, t);
+      expect_cycle("switch on after the reset pulse, clear and release", t, c + 4 + F_C);
+      plan_commands(1'b0, 0, 1'b1);
+      drain(F_C + 8);
+    endtask
+
     task automatic run_directed(string name);
       case (name)
         "same_cycle": test_same_cycle();
@@ -1802,6 +1915,7 @@ package brake_top_pkg;
         "clear_release": test_clear_release();
         "bad_bus": test_bad_bus();
         "reset_op": test_reset_op();
+        "reset_glitch": test_reset_glitch();
         default: report.error($sformatf("unknown test %s", name));
       endcase
     endtask

@@ -1295,6 +1295,118 @@ module tb_pwm_top;
     cov_bad_accesses++;
   endtask
 
+  // The reset pulse of +test=reset_glitch, in time units after a rising
+  // edge: the clock is high for HALF_PERIOD and low for HALF_PERIOD, so the
+  // pulse falls 1 into the low phase and rises 2 later, before the next
+  // rising edge (no edge sees rst_ni low).
+  localparam int unsigned GLITCH_FALL = HALF_PERIOD + 1;
+  localparam int unsigned GLITCH_WIDTH = 2;
+
+  // Every output is 0 during reset (Interfaces), the response included.
+  function automatic void expect_outputs_off(string when);
+    report.check(
+        pwm_hi === '0 && pwm_lo === '0 && soc === '0 && sync_out === 1'b0 &&
+                     irq === 1'b0 && u_bus.rsp.valid === 1'b0,
+        $sformatf(
+        "reset_glitch: %s: hi %b lo %b soc %b sync_o %b irq %b rsp.valid %b, all 0 due",
+        when,
+        pwm_hi,
+        pwm_lo,
+        soc,
+        sync_out,
+        irq,
+        u_bus.rsp.valid
+        ));
+  endfunction
+
+  // A reset pulse shorter than a cycle between two edges, after 20 cycles
+  // with no bus request, with the outputs running and the interrupt on:
+  // every output off at once, requests dropped up to the second edge after
+  // the pulse, answered from the third, reset values read back, then the
+  // duty corners run normally.
+  task automatic directed_reset_glitch();
+    int unsigned cycles_on;
+    cmn_pkg::reg_rsp_t rsp;
+    directed_setup(1'b0, 16'd20, 32'h012, 16'd10);
+    wr(A_SOCA, 32'h0001_0005);
+    wr(A_IRQ_EN, 32'h1);
+    bus.idle(25);
+    bus.read_check(A_CTRL, CTRL_EN | CTRL_OE, '1, "CTRL before the reset pulse");
+    bus.read_check(A_IRQ_EN, 32'h1, '1, "IRQ_EN before the reset pulse");
+    bus.read_check(A_PERIOD, 32'd20, '1, "PERIOD before the reset pulse");
+    bus.read_check(ch_addr(0, C_AQ_A), 32'h012, '1, "AQ_A before the reset pulse");
+    cycles_on = 0;
+    repeat (20) begin
+      bus.idle(1);
+      if (|pwm_hi || |pwm_lo) cycles_on++;
+    end
+    report.check(cycles_on > 0, "reset_glitch: no output on in the 20 cycles before the pulse");
+    #(GLITCH_FALL);
+    report.check(irq === 1'b1, $sformatf(
+                 "reset_glitch: irq_o %b just before the reset pulse, 1 due", irq));
+    rst_n = 1'b0;
+    cov_resets++;
+    #1;
+    expect_outputs_off("1 time unit into the reset pulse");
+    #(GLITCH_WIDTH - 1);
+    rst_n = 1'b1;
+    // The monitor stepped the model over the coming edge in the middle of
+    // the cycle, before the pulse reset it: the model takes that edge
+    // again, from reset (the edge sees rst_ni high).
+    model.edge_step(u_bus.req, 8'(trip_pins), sync_pin, rst_n);
+    #1;
+    expect_outputs_off("after the reset pulse, before the next edge");
+    bus.check_rule = 1'b0;
+    @(u_bus.cb);
+    expect_outputs_off("at the first edge after the reset pulse");
+    // Reads of ID presented at the second and third edge after the pulse:
+    // the block is still in reset at the second, the third is the first
+    // to sample the bus.
+    bus.drive_cycle(cmn_tb_pkg::cmn_bus_driver::make_req(1'b0, A_ID), rsp);
+    report.check(rsp.valid === 1'b0, "reset_glitch: a response at the second edge after the pulse");
+    bus.drive_cycle(cmn_tb_pkg::cmn_bus_driver::make_req(1'b0, A_ID), rsp);
+    report.check(rsp.valid === 1'b0,
+                 "reset_glitch: the read at the second edge after the pulse was answered");
+    bus.drive_cycle('0, rsp);
+    report.check(
+        rsp.valid === 1'b1 && rsp.error === 1'b0 &&
+                     rsp.rdata === {16'h5057, 4'(NUM_TRIP), 4'(NUM_CH), 8'h01},
+        $sformatf(
+        "reset_glitch: the read of ID at the third edge after the pulse answered valid %b error %b rdata 0x%08h, ID due",
+        rsp.valid,
+        rsp.error,
+        rsp.rdata
+        ));
+    bus.reset_seen();
+    bus.check_rule = 1'b1;
+    bus.idle(1);
+    // Reset values (Registers).
+    bus.read_check(A_CTRL, 32'h0, '1, "CTRL after the reset pulse");
+    bus.read_check(A_PERIOD, 32'h0, '1, "PERIOD after the reset pulse");
+    bus.read_check(A_PHASE, 32'h0, '1, "PHASE after the reset pulse");
+    bus.read_check(A_COUNT, 32'h0, '1, "COUNT after the reset pulse");
+    bus.read_check(A_PERIOD_ACT, 32'h0, '1, "PERIOD_ACT after the reset pulse");
+    bus.read_check(A_STATUS, 32'h0, '1, "STATUS after the reset pulse");
+    bus.read_check(A_IRQ_EN, 32'h0, '1, "IRQ_EN after the reset pulse");
+    bus.read_check(A_TZ_FILT, 32'h0, '1, "TZ_FILT after the reset pulse");
+    bus.read_check(A_SOCA, 32'h0, '1, "SOCA after the reset pulse");
+    bus.read_check(A_SOCB, 32'h0, '1, "SOCB after the reset pulse");
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      bus.read_check(ch_addr(ch, C_CMPA), 32'h0, '1, "CMPA after the reset pulse");
+      bus.read_check(ch_addr(ch, C_CMPB), 32'h0, '1, "CMPB after the reset pulse");
+      bus.read_check(ch_addr(ch, C_CTRL), 32'h0, '1, "channel CTRL after the reset pulse");
+      bus.read_check(ch_addr(ch, C_AQ_A), 32'h0, '1, "AQ_A after the reset pulse");
+      bus.read_check(ch_addr(ch, C_AQ_B), 32'h0, '1, "AQ_B after the reset pulse");
+      bus.read_check(ch_addr(ch, C_DB), {6'd0, 10'(MIN_DEAD), 6'd0, 10'(MIN_DEAD)}, '1,
+                     "DB_DELAY after the reset pulse");
+      bus.read_check(ch_addr(ch, C_CMP_ACT), 32'h0, '1, "CMP_ACT after the reset pulse");
+      // aq_a is 0 after reset, so the complementary dead band's low side
+      // command is on and its delay has run out; OE 0 keeps hi and lo off.
+      bus.read_check(ch_addr(ch, C_OUT_STATE), 32'h8, '1, "OUT_STATE after the reset pulse");
+    end
+    directed_duty_extremes();
+  endtask
+
   // -------------------------------------------------------------------------
   // The run
   // -------------------------------------------------------------------------
@@ -1307,6 +1419,7 @@ module tb_pwm_top;
     std::process stimulus;
     pwm_tb_program_pkg::pwm_program prog;
     bit conditions;
+    string test_name;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("programs=%d", programs)) programs = 20;
@@ -1344,6 +1457,17 @@ module tb_pwm_top;
     #2 rst_n = 1'b1;
     repeat (4) @(u_bus.cb);
     bus.idle(1);
+
+    // +test=reset_glitch: the reset pulse between two edges first, then
+    // whatever else the run line asks for.
+    if ($value$plusargs("test=%s", test_name)) begin
+      if (test_name == "reset_glitch") begin
+        $display("cycle %0d: reset pulse between two edges", cycle);
+        directed_reset_glitch();
+      end else begin
+        report.error($sformatf("unknown +test=%s", test_name));
+      end
+    end
 
     if (directed) begin
       $display("cycle %0d: bad accesses", cycle);

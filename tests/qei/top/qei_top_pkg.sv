@@ -42,6 +42,11 @@ package qei_top_pkg;
 
   localparam int unsigned NUM_WORDS = qei_tb_model_pkg::NUM_REGS;
   localparam longint unsigned MATCH_SLACK = 2;
+  // The reset pulse of test reset_glitch, in time units after a rising
+  // edge: the clock is high for 5 and low for 5, so the pulse falls 1 into
+  // the low phase and rises 2 later, before the next rising edge.
+  localparam int unsigned GLITCH_FALL = 6;
+  localparam int unsigned GLITCH_WIDTH = 2;
 
   // One count the targets expect or saw: the cycle and the direction.
   typedef struct {
@@ -1301,6 +1306,144 @@ package qei_top_pkg;
       drain(2);
     endtask
 
+    // The pins while a reset is applied: irq_o, cmp_o and the response off
+    // (Interfaces, Reset).
+    function void expect_pins_in_reset(string when);
+      report.check(vif.irq === 1'b0 && vif.cmp === 1'b0 && bvif.rsp.valid === 1'b0, $sformatf(
+                   "%s: %s: irq_o %b, cmp_o %b, rsp.valid %b, all 0 due",
+                   test_name,
+                   when,
+                   vif.irq,
+                   vif.cmp,
+                   bvif.rsp.valid
+                   ));
+    endfunction
+
+    // rst_ni low for GLITCH_WIDTH from GLITCH_FALL after the edge just
+    // passed, so no edge sees it low; the pins are checked just before the
+    // fall, during the pulse and after it. The model takes the reset at
+    // once: the next edge compares the design in reset.
+    task automatic reset_glitch_pulse();
+      fork
+        begin
+          #(GLITCH_FALL);
+          report.check(vif.irq === 1'b1, $sformatf(
+                       "%s: irq_o %b just before the reset pulse, 1 due", test_name, vif.irq));
+          vif.rst_n = 1'b0;
+          #1;
+          expect_pins_in_reset("1 time unit into the reset pulse");
+          #(GLITCH_WIDTH - 1);
+          vif.rst_n = 1'b1;
+          #1;
+          expect_pins_in_reset("after the reset pulse, before the next edge");
+        end
+      join_none
+      model.reset();
+      rst_quiet_left = 3;
+      resets++;
+    endtask
+
+    // A reset pulse shorter than a cycle between two edges, after 20 cycles
+    // with no bus request, from a program with every output and many
+    // registers away from their reset values: the block resets at once,
+    // drops requests at the two release edges, answers from the third,
+    // reads its reset values and counts normally again.
+    task automatic test_reset_glitch();
+      bit [31:0] extra;
+      reg_rsp_t rsp;
+      extra = '0;
+      extra[qei_tb_model_pkg::C_CMP_EN] = 1'b1;
+      extra[qei_tb_model_pkg::C_UT_EN] = 1'b1;
+      bus_rate = 0;
+      pos_poll = 1'b0;
+      write_now(qei_tb_model_pkg::A_UT_PERIOD, 32'd5);
+      write_now(qei_tb_model_pkg::A_IRQ_EN, 32'h3FF);
+      write_now(qei_tb_model_pkg::A_CMP_PW, 32'hFFFF);
+      write_now(qei_tb_model_pkg::A_CAP_CTRL, 32'h0000_0102);
+      program_block(ctrl_of(qei_tb_model_pkg::MODE_X4, qei_tb_model_pkg::RMODE_NEVER, extra),
+                    32'h305, 32'd1000);
+      write_now(qei_tb_model_pkg::A_CMP_SHADOW, 32'd602);
+      write_now(qei_tb_model_pkg::A_POS, 32'd600);
+      drain(4);
+      // A full quadrature cycle: the pins are back at their idle levels.
+      steps(1'b1, 4, span_now + 6);
+      drain(span_now + 8);
+      for (int unsigned word = 0; word < NUM_WORDS; word++) bus_plan.push_back(rd(12'(word * 4)));
+      drain(2);
+      expect_value("POS before the pulse", qei_tb_model_pkg::A_POS, '1, 32'd604);
+      expect_value("CTRL before the pulse", qei_tb_model_pkg::A_CTRL, '1, ctrl_of(
+                   qei_tb_model_pkg::MODE_X4, qei_tb_model_pkg::RMODE_NEVER, extra));
+      expect_value("STATUS.UTO before the pulse", qei_tb_model_pkg::A_STATUS, 32'h40, 32'h40);
+      run(20);
+      report.check(vif.cb.irq === 1'b1 && vif.cb.cmp === 1'b1, $sformatf(
+                   "%s: irq_o %b, cmp_o %b before the reset pulse, both 1 due",
+                   test_name,
+                   vif.cb.irq,
+                   vif.cb.cmp
+                   ));
+      reset_glitch_pulse();
+      // A read of ID presented at each of the three edges after the pulse:
+      // the block is in reset at the first two and drops them; the third
+      // is the first to sample the bus.
+      for (int unsigned idx = 0; idx < 3; idx++) bus_plan.push_back(rd(qei_tb_model_pkg::A_ID));
+      for (int unsigned edge_idx = 1; edge_idx <= 4; edge_idx++) begin
+        tick();
+        rsp = bvif.cb.rsp;
+        report.check(vif.cb.irq === 1'b0 && vif.cb.cmp === 1'b0, $sformatf(
+                     "%s: edge %0d after the reset pulse: irq_o %b, cmp_o %b, 0 due",
+                     test_name,
+                     edge_idx,
+                     vif.cb.irq,
+                     vif.cb.cmp
+                     ));
+        if (edge_idx < 4) begin
+          report.check(rsp.valid === 1'b0, $sformatf(
+                       "%s: edge %0d after the reset pulse: a response to a request the block had to drop",
+                       test_name,
+                       edge_idx
+                       ));
+        end else begin
+          report.check(
+              rsp.valid === 1'b1 && rsp.error === 1'b0 && rsp.rdata === qei_tb_model_pkg::ID_VALUE,
+              $sformatf(
+              "%s: the read of ID at the third edge after the pulse answered valid %b error %b rdata 0x%08h, ID due",
+              test_name,
+              rsp.valid,
+              rsp.error,
+              rsp.rdata
+              ));
+        end
+      end
+      drain(2);
+      for (int unsigned word = 0; word < NUM_WORDS; word++) bus_plan.push_back(rd(12'(word * 4)));
+      drain(2);
+      expect_value("CTRL after the pulse", qei_tb_model_pkg::A_CTRL, '1, 32'd0);
+      expect_value("FILT after the pulse", qei_tb_model_pkg::A_FILT, '1, {
+                   20'd0, 4'(TB_CFG.filt_depth_reset - 1), TB_CFG.filt_presc_reset});
+      expect_value("STATUS after the pulse", qei_tb_model_pkg::A_STATUS, '1, 32'd0);
+      expect_value("IRQ_EN after the pulse", qei_tb_model_pkg::A_IRQ_EN, '1, 32'd0);
+      expect_value("POS after the pulse", qei_tb_model_pkg::A_POS, '1, 32'd0);
+      expect_value("MAX after the pulse", qei_tb_model_pkg::A_MAX, '1, TB_CFG.max_reset);
+      expect_value("CMP after the pulse", qei_tb_model_pkg::A_CMP, '1, 32'd0);
+      expect_value("CMP_SHADOW after the pulse", qei_tb_model_pkg::A_CMP_SHADOW, '1, 32'd0);
+      expect_value("CMP_PW after the pulse", qei_tb_model_pkg::A_CMP_PW, '1, 32'd0);
+      expect_value("UT_PERIOD after the pulse", qei_tb_model_pkg::A_UT_PERIOD, '1,
+                   TB_CFG.ut_period_reset);
+      expect_value("UT_POS after the pulse", qei_tb_model_pkg::A_UT_POS, '1, 32'd0);
+      expect_value("CAP_CTRL after the pulse", qei_tb_model_pkg::A_CAP_CTRL, '1, 32'd0);
+      expect_value("CAP after the pulse", qei_tb_model_pkg::A_CAP, '1, 32'd0);
+      // Normal operation again: ten counts up from 0.
+      span_now = span_of(model.filt);
+      gen.span = span_now;
+      program_block(ctrl_of(qei_tb_model_pkg::MODE_X4, qei_tb_model_pkg::RMODE_NEVER), 32'h200,
+                    32'd1000);
+      pos_poll = 1'b1;
+      steps(1'b1, 10, span_now + 6);
+      drain(span_now + 8);
+      pos_poll = 1'b0;
+      expect_value("10 counts after the pulse", qei_tb_model_pkg::A_POS, '1, 32'd10);
+    endtask
+
     // A reset between two directed tests of one run.
     task automatic between_tests();
       request_reset($urandom_range(1, 3));
@@ -1319,6 +1462,7 @@ package qei_top_pkg;
         "ut_one": test_ut_one();
         "cap_ovf": test_cap_ovf();
         "bad_bus": test_bad_bus();
+        "reset_glitch": test_reset_glitch();
         default: report.error($sformatf("unknown +test=%s", name));
       endcase
     endtask

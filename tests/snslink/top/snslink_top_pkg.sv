@@ -28,6 +28,12 @@ package snslink_top_pkg;
   localparam string BENCH_NAME = "snslink_top";
 `endif
 
+  // The reset pulse of test reset_glitch, in time units after a rising
+  // edge: the clock is high for 5 and low for 5, so the pulse falls 1 into
+  // the low phase and rises 2 later, before the next rising edge.
+  localparam int unsigned GLITCH_FALL = 6;
+  localparam int unsigned GLITCH_WIDTH = 2;
+
   // ---------------------------------------------------------------------------
   // One configuration of the block and of the sensor, drawn by the solver
   // once an episode (scalars only; masks and derived values afterwards).
@@ -2505,6 +2511,160 @@ package snslink_top_pkg;
       expect_count("orphan verdicts in their cycle", orphans_on_time, 3);
     endtask
 
+    // The pins while a reset is applied (Interfaces, Reset): cs_no 1, every
+    // other output and the response 0.
+    function void expect_pins_in_reset(string when);
+      report.check(
+          vif.cs_n === 1'b1 && vif.sck === 1'b0 && vif.mosi === 1'b0 &&
+                       vif.irq === 1'b0 && vif.link_fault === 1'b0 && vif.res_valid === 1'b0 &&
+                       vif.res === '0 && bvif.rsp.valid === 1'b0,
+          $sformatf(
+          "%s: %s: cs_n %b sck %b mosi %b irq %b link %b res_valid %b res %h rsp.valid %b; cs_n 1, all else 0 due",
+          test_name,
+          when,
+          vif.cs_n,
+          vif.sck,
+          vif.mosi,
+          vif.irq,
+          vif.link_fault,
+          vif.res_valid,
+          vif.res,
+          bvif.rsp.valid
+          ));
+    endfunction
+
+    // rst_ni low for GLITCH_WIDTH from GLITCH_FALL after the edge just
+    // passed, so no edge sees it low; the pins are checked just before the
+    // fall, during the pulse and after it. The pins of this cycle were
+    // captured in its middle, before the pulse: the tick of the coming edge
+    // compares them with the model as it was, then the model takes the
+    // reset that came inside the cycle and that edge again, from reset (it
+    // sees rst_ni high), as the tick does for a reset seen in the middle of
+    // a cycle.
+    task automatic reset_glitch_pulse();
+      block_in_t in;
+      fork
+        begin
+          #(GLITCH_FALL);
+          report.check(vif.irq === 1'b1 && vif.res !== '0, $sformatf(
+                       "%s: irq_o %b, res_o %h just before the reset pulse: 1 and a result due",
+                       test_name,
+                       vif.irq,
+                       vif.res
+                       ));
+          vif.rst_n = 1'b0;
+          #1;
+          expect_pins_in_reset("1 time unit into the reset pulse");
+          #(GLITCH_WIDTH - 1);
+          vif.rst_n = 1'b1;
+          #1;
+          expect_pins_in_reset("after the reset pulse, before the next edge");
+        end
+      join_none
+      resets++;
+      rst_quiet_left = 4;
+      tick();
+      model.reset();
+      sensor.abort_all();
+      history.delete();
+      snap_known = 1'b1;
+      snap_expect = '0;
+      last_cs_rise_known = 1'b0;
+      in = '{default: 0};
+      in.rst_n = 1'b1;
+      in.miso = mid.miso;
+      in.trig = mid.trig;
+      model.eval(in);
+      model.step(in);
+    endtask
+
+    // A reset pulse shorter than a cycle between two edges, after frames
+    // with a result on res_o and the interrupt on, and 20 cycles with no bus
+    // request: every output at its reset value at once, requests dropped up
+    // to the second edge after the pulse and answered from the third, the
+    // registers and the result at their reset values, then frames again.
+    task automatic test_reset_glitch();
+      word_t value;
+      longint unsigned judged;
+      base_config();
+      apply_config();
+      bus_plan.push_back(wr(A_IRQ_EN, 32'h1FF));
+      drain_bus();
+      send_frames(2, FAULT_NONE);
+      traffic_on = 1'b0;
+      wait_idle();
+      run(20);
+      reset_glitch_pulse();
+      // No request at the first edge after the pulse; a read of ID at the
+      // second (the block is still in reset there) and at the third (the
+      // first edge to sample the bus).
+      bus_plan.push_back(rd(A_ID));
+      bus_plan.push_back(rd(A_ID));
+      tick();
+      expect_pins_at_edge(1);
+      report.check(last_rsp.valid === 1'b0, $sformatf(
+                   "%s: a response at the second edge after the pulse", test_name));
+      tick();
+      expect_pins_at_edge(2);
+      report.check(last_rsp.valid === 1'b0, $sformatf(
+                   "%s: the read at the second edge after the pulse was answered", test_name));
+      tick();
+      report.check(
+          last_rsp.valid === 1'b1 && last_rsp.error === 1'b0 && last_rsp.rdata === 32'h534C_0001,
+          $sformatf(
+          "%s: the read of ID at the third edge after the pulse answered valid %b error %b rdata 0x%08h, ID due",
+          test_name,
+          last_rsp.valid,
+          last_rsp.error,
+          last_rsp.rdata
+          ));
+      run(4);
+      read_reg(A_CTRL, value);
+      report.check_equal({test_name, ": CTRL after the pulse"}, 64'(value), 64'h0);
+      read_reg(A_STATUS, value);
+      report.check_equal({test_name, ": STATUS after the pulse"}, 64'(value), 64'h0);
+      read_reg(A_IRQ_EN, value);
+      report.check_equal({test_name, ": IRQ_EN after the pulse"}, 64'(value), 64'h0);
+      read_reg(A_TX_CMD, value);
+      report.check_equal({test_name, ": TX_CMD after the pulse"}, 64'(value), 64'h0);
+      read_reg(A_CRC_POLY, value);
+      report.check_equal({test_name, ": CRC_POLY after the pulse"}, 64'(value), 64'h3);
+      read_reg(A_CRC_XOROUT, value);
+      report.check_equal({test_name, ": CRC_XOROUT after the pulse"}, 64'(value), 64'h3F);
+      read_reg(A_SCK, value);
+      report.check_equal({test_name, ": SCK after the pulse"}, 64'(value),
+                         64'(TB_CFG.sck_div_reset));
+      read_reg(A_ERR_THR, value);
+      report.check_equal({test_name, ": ERR_THR after the pulse"}, 64'(value),
+                         64'(TB_CFG.err_thr_reset));
+      read_reg(A_RES_STAT, value);
+      report.check_equal({test_name, ": RES_STAT after the pulse"}, 64'(value), 64'h0);
+      read_reg(A_RES_DATA_LO, value);
+      report.check_equal({test_name, ": RES_DATA_LO after the pulse"}, 64'(value), 64'h0);
+      // Normal operation again.
+      apply_config();
+      judged = frames_judged;
+      send_frames(2, FAULT_NONE);
+      expect_count("clean frames after the reset pulse", frames_judged - judged, 2);
+      expect_count("clean frames flagged", clean_flagged, 0);
+    endtask
+
+    // The pins of the cycle that began at the edge_idx-th edge after the
+    // reset pulse, as captured in its middle: still in reset (the block
+    // leaves it at the second edge, its flops take their first edge at the
+    // third).
+    function void expect_pins_at_edge(int unsigned edge_idx);
+      report.check(
+          mid.cs_n === 1'b1 && mid.sck === 1'b0 && mid.mosi === 1'b0 &&
+                       mid.irq === 1'b0 && mid.link_fault === 1'b0 && mid.res_valid === 1'b0 &&
+                       mid.res === '0,
+          $sformatf(
+          "%s: the cycle after edge %0d after the reset pulse: pins not at their reset values",
+          test_name,
+          edge_idx
+          ));
+    endfunction
+
     task automatic run_directed(string name);
       case (name)
         "short_long": test_short_long();
@@ -2520,6 +2680,7 @@ package snslink_top_pkg;
         "miss_cnt_write": test_miss_cnt_write();
         "res_crc_count": test_res_crc_count();
         "orphan_upset": test_orphan_upset();
+        "reset_glitch": test_reset_glitch();
         default: report.error($sformatf("unknown test %s", name));
       endcase
     endtask

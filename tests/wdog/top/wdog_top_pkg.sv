@@ -1649,6 +1649,217 @@ package wdog_top_pkg;
     endtask
 
     // ---------------------------------------------------------------------
+    // Reset pulses shorter than a bus cycle, between two bus edges: rst_ni
+    // (reset_glitch) and por_ni (por_glitch), each after 20 bus cycles with
+    // no request. The pulse falls GLITCH_FALL after a falling bus edge
+    // (200 ps into the low phase, moved to the grid's reset slot) and rises
+    // GLITCH_WIDTH later, long before the next rising edge (the low phase
+    // lasts at least BUS_HALF); the model takes both changes as they come.
+    // ---------------------------------------------------------------------
+    localparam int unsigned GLITCH_FALL = 202;
+    localparam int unsigned GLITCH_WIDTH = 400;
+    localparam bus_data_t ID_WORD = {16'h5744, 8'h00, 8'h01};
+
+    // Waits for a falling bus edge, then pulses the system reset pin (or the
+    // power-on reset pin) low; checks irq_o and the response off during the
+    // pulse and before the next edge, rst_req_o too for the power-on reset.
+    task automatic glitch_pulse(bit por, string name);
+      longint unsigned bus_edges_before;
+      longint unsigned wd_edges_before;
+      @(negedge cvif.bus_clk);
+      bus_edges_before = cvif.bus_edges;
+      wd_edges_before  = cvif.wd_edges;
+      #(GLITCH_FALL);
+      report.check(pvif.irq === 1'b1 && (!por || pvif.rst_req === 1'b1), $sformatf(
+                   "%s: irq_o %b, rst_req_o %b just before the reset pulse, 1 due (rst_req_o only before a power-on reset)",
+                   name,
+                   pvif.irq,
+                   pvif.rst_req
+                   ));
+      if (por) begin
+        cvif.wd_rst_n = 1'b0;
+        clk.wd_resets++;
+      end else begin
+        cvif.bus_rst_n = 1'b0;
+        clk.bus_resets++;
+      end
+      #(GLITCH_WIDTH / 2);
+      glitch_pins_off(por, name, "in the middle of the reset pulse");
+      #(GLITCH_WIDTH - GLITCH_WIDTH / 2);
+      if (por) cvif.wd_rst_n = 1'b1;
+      else cvif.bus_rst_n = 1'b1;
+      #(wdog_tb_clk_pkg::GRID / 2);
+      glitch_pins_off(por, name, "after the reset pulse, before the next edge");
+      report.check(cvif.bus_edges == bus_edges_before && (!por || cvif.wd_edges == wd_edges_before),
+                   $sformatf(
+                   "%s: bench: an edge of a clock the pin resets inside the reset pulse", name));
+    endtask
+
+    function void glitch_pins_off(bit por, string name, string when);
+      report.check(pvif.irq === 1'b0 && bvif.rsp.valid === 1'b0 && (!por || pvif.rst_req === 1'b0),
+                   $sformatf(
+                   "%s: %s: irq_o %b, rsp.valid %b, rst_req_o %b; 0 due (rst_req_o only in a power-on reset)",
+                   name,
+                   when,
+                   pvif.irq,
+                   bvif.rsp.valid,
+                   pvif.rst_req
+                   ));
+    endfunction
+
+    // The first edges after the pulse: a read of ID presented at the second
+    // and at the third; the registers are in reset at the second and answer
+    // from the third (two release edges).
+    task automatic glitch_release(string name);
+      reg_rsp_t rsp;
+      realign();
+      drv.check_rule = 1'b0;
+      drv.drive_cycle(rd(REG_ID), rsp);
+      report.check(rsp.valid === 1'b0, $sformatf(
+                   "%s: a response at the second edge after the pulse", name));
+      drv.drive_cycle(rd(REG_ID), rsp);
+      report.check(rsp.valid === 1'b0, $sformatf(
+                   "%s: the read at the second edge after the pulse was answered", name));
+      drv.drive_cycle('0, rsp);
+      report.check(rsp.valid === 1'b1 && rsp.error === 1'b0 && rsp.rdata === ID_WORD, $sformatf(
+                   "%s: the read of ID at the third edge after the pulse answered valid %b error %b rdata 0x%08h, ID due",
+                   name,
+                   rsp.valid,
+                   rsp.error,
+                   rsp.rdata
+                   ));
+      drv.reset_seen();
+      last_cb_time = $time;
+    endtask
+
+    // Waits until the violation's STATUS bit has crossed and irq_o is on.
+    task automatic wait_irq(string name);
+      int unsigned spent;
+      spent = 0;
+      while (pvif.irq !== 1'b1 && spent < 10000) begin
+        tick();
+        spent++;
+      end
+      report.check(pvif.irq === 1'b1, $sformatf("%s: no interrupt after the violation", name));
+    endtask
+
+    function void expect_word(string name, string what, bit [31:0] got, bit [31:0] want);
+      report.check(got == want, $sformatf("%s: %s: 0x%08h, 0x%08h due", name, what, got, want));
+    endfunction
+
+    // A system-reset pulse between two bus edges: the bus registers reset
+    // at once and leave reset two bus edges later; the watchdog domain and
+    // the mirror are untouched (still enabled, locked, cause kept), and the
+    // watchdog runs on to its expiry.
+    task automatic test_reset_glitch();
+      bit [31:0] value;
+      bit done;
+      int unsigned spent;
+      setup(24'd400, 24'd400, 24'd0, 16'd16, 16'd300);
+      write(REG_KEY, 32'h0000_0BAD);
+      spent = 0;
+      while (pvif.rst_req !== 1'b1 && spent < 10000) begin
+        tick();
+        spent++;
+      end
+      report.check(pvif.rst_req === 1'b1, "reset_glitch: no reset request after a bad key");
+      wait_irq("reset_glitch");
+      idle(20);
+      glitch_pulse(1'b0, "reset_glitch");
+      glitch_release("reset_glitch");
+      read(REG_STATUS, value);
+      expect_word("reset_glitch", "STATUS after the pulse", value, 32'h0);
+      read(REG_IRQ_EN, value);
+      expect_word("reset_glitch", "IRQ_EN after the pulse", value, 32'h0);
+      read(REG_CLKMON, value);
+      expect_word("reset_glitch", "CLKMON after the pulse", value, 32'(TB_CFG.clkmon_reset));
+      report.check(pvif.irq === 1'b0, "reset_glitch: irq_o on after the pulse");
+      wait_not_busy(done);
+      report.check(done, "reset_glitch: BUSY stayed high after the pulse");
+      read(REG_STATE, value);
+      report.check(value[STATE_EN], "reset_glitch: the watchdog no longer enabled after the pulse");
+      read(REG_CAUSE, value);
+      expect_word("reset_glitch", "CAUSE after the pulse (survives)", value,
+                  32'(1) << CAUSE_BADKEY);
+      read(REG_RELOAD, value);
+      expect_word("reset_glitch", "RELOAD after the pulse (survives)", value, 32'd400);
+      // Normal operation: the interrupt enabled again, the watchdog expires
+      // unserviced.
+      write(REG_IRQ_EN, 32'h7);
+      spent = 0;
+      while (!model.cause_q[CAUSE_EXPIRE] && spent < 200000) begin
+        tick();
+        spent++;
+      end
+      idle(4 * int'(clk.wd_period_in_bus()) + 20);
+      report.check(pvif.irq === 1'b1, "reset_glitch: no interrupt at the expiry after the pulse");
+      expect_cause(5'b00101, "expiry after the system-reset pulse");
+    endtask
+
+    // A power-on-reset pulse between two bus edges and between two watchdog
+    // edges, during a reset-request pulse: everything resets at once (the
+    // reset request too) and leaves reset two edges of its own clock later;
+    // back to CFG values, unlocked, cause cleared, and a new program runs to
+    // its expiry.
+    task automatic test_por_glitch();
+      bit [31:0] value;
+      bit done;
+      int unsigned spent;
+      setup(24'd3000, 24'd3000, 24'd0, 16'd1000, 16'd300);
+      write(REG_KEY, 32'h0000_0BAD);
+      spent = 0;
+      while (pvif.rst_req !== 1'b1 && spent < 10000) begin
+        tick();
+        spent++;
+      end
+      report.check(pvif.rst_req === 1'b1, "por_glitch: no reset request after a bad key");
+      wait_irq("por_glitch");
+      idle(20);
+      // Right after a watchdog edge, so that the pulse also falls between
+      // two watchdog edges (the watchdog period is at least two bus periods).
+      @(posedge cvif.wd_clk);
+      glitch_pulse(1'b1, "por_glitch");
+      glitch_release("por_glitch");
+      report.check(pvif.rst_req === 1'b0, "por_glitch: rst_req_o on after the pulse");
+      wait_snapshot();
+      read(REG_STATE, value);
+      report.check(!value[STATE_EN], "por_glitch: still enabled after the power-on-reset pulse");
+      read(REG_RELOAD, value);
+      expect_word("por_glitch", "RELOAD after the pulse", value, 32'(TB_CFG.reload_reset));
+      read(REG_WINDOW, value);
+      expect_word("por_glitch", "WINDOW after the pulse", value, 32'(TB_CFG.window_reset));
+      read(REG_RESP, value);
+      expect_word("por_glitch", "RESP after the pulse", value, 32'(TB_CFG.resp_len_reset));
+      read(REG_CLKMON, value);
+      expect_word("por_glitch", "CLKMON after the pulse", value, 32'(TB_CFG.clkmon_reset));
+      read(REG_CAUSE, value);
+      expect_word("por_glitch", "CAUSE after the pulse", value, 32'h0);
+      read(REG_COUNT, value);
+      expect_word("por_glitch", "COUNT after the pulse", value, 32'(TB_CFG.reload_reset));
+      read(REG_STATUS, value);
+      expect_word("por_glitch", "STATUS after the pulse", value, 32'h0);
+      read(REG_IRQ_EN, value);
+      expect_word("por_glitch", "IRQ_EN after the pulse", value, 32'h0);
+      // Normal operation: unlocked, a new program enabled runs to its expiry.
+      write(REG_RELOAD, 32'd100);
+      wait_not_busy(done);
+      read(REG_RELOAD, value);
+      expect_word("por_glitch", "RELOAD written after the pulse", value, 32'd100);
+      write(REG_WINDOW, 32'd100);
+      wait_not_busy(done);
+      write(REG_CTRL, 32'h1);
+      wait_not_busy(done);
+      report.check(done && model.en_q, "por_glitch: the watchdog did not enable after the pulse");
+      spent = 0;
+      while (pvif.rst_req !== 1'b1 && spent < 100000) begin
+        tick();
+        spent++;
+      end
+      report.check(pvif.rst_req === 1'b1, "por_glitch: no reset request at the expiry");
+      expect_cause(5'b00001, "expiry after the power-on-reset pulse");
+    endtask
+
+    // ---------------------------------------------------------------------
     // Run and verdict
     // ---------------------------------------------------------------------
     task automatic run();
@@ -1684,6 +1895,8 @@ package wdog_top_pkg;
         "bad_bus": test_bad_bus();
         "sysrst_first_cycles": test_sysrst_first_cycles();
         "sysrst_release_busy": test_sysrst_release_busy();
+        "reset_glitch": test_reset_glitch();
+        "por_glitch": test_por_glitch();
         "all": begin
           test_svc_at_window();
           test_svc_above_window();
