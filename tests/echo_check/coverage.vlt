@@ -30,7 +30,7 @@ coverage_off -file "*/ec_regarray.sv" -lines 70-114
 // ec_rst_sync.sv: assertion-only code inside the ifndef SYNTHESIS guard: the
 // checks and the registers and decodes only they read; synthesis never
 // sees it.
-coverage_off -file "*/ec_rst_sync.sv" -lines 40-81
+coverage_off -file "*/ec_rst_sync.sv" -lines 51-97
 // ec_shadow.sv: assertion-only code inside the ifndef SYNTHESIS guard: the
 // checks and the registers and decodes only they read; synthesis never
 // sees it.
@@ -46,7 +46,7 @@ coverage_off -file "*/ec_vpc.sv" -lines 27-38
 // echo_check.sv: assertion-only code inside the ifndef SYNTHESIS guard: the
 // checks and the registers and decodes only they read; synthesis never
 // sees it.
-coverage_off -file "*/echo_check.sv" -lines 315-384
+coverage_off -file "*/echo_check.sv" -lines 312-381
 // ec_switch_ctrl.sv: the default arm of the state case. switch_state_e
 // has four values and the case lists all four, so the arm is unreachable;
 // it is there so that synthesis sees a full case.

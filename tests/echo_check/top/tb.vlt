@@ -13,3 +13,6 @@ lint_off -rule MULTIDRIVEN -file "*/ec_switch_ctrl.sv" -match "*'status_q'*"
 // And in either machine's bank select.
 lint_off -rule MULTIDRIVEN -file "*/ec_pipe.sv" -match "*'bank_q'*"
 lint_off -rule MULTIDRIVEN -file "*/ec_shadow.sv" -match "*'bank_q'*"
+// The reset_late_release test puts first-stage flops of the reset
+// synchronizer's chains back to 0 the same way.
+lint_off -rule MULTIDRIVEN -file "*/ec_rst_sync.sv" -match "*'sync_q'*"

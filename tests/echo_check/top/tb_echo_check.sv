@@ -876,6 +876,135 @@ module tb_echo_check;
   endtask
 
   // --------------------------------------------------------------------------
+  // A late-resolving first stage of the reset synchronizer: in the cycle
+  // after the first edge that sees rst_ni high, the first-stage flops of some
+  // of its three chains are put back to 0, as a flop that resolved late
+  // leaves them, so those chains release one edge later. One late chain is
+  // outvoted by the 2-of-3 vote and the block leaves reset at the second
+  // such edge; two or three move the release to the third, and the fourth
+  // is then the first to sample cfg_req_i and to take a program write. The
+  // write path follows the block: in every round a write one edge before
+  // the first sampling edge is dropped without prog_err_o, and a write and
+  // a switch request at that edge are taken.
+  // --------------------------------------------------------------------------
+  localparam int RST_CHAINS = 3;
+  localparam int RST_STAGES = 2;
+
+  // Source of the force that plants the late first stage; released in the
+  // same time step, the flops keep it until their next edge.
+  logic [RST_CHAINS-1:0][RST_STAGES-1:0] late_sync_value;
+
+  task automatic late_release_round(bit [RST_CHAINS-1:0] late_mask,
+                                    instr_t p1[ec_top_pkg::PROG_WORDS], instr_t garbage);
+    instr_t landing;
+    bit late;
+    int reset_cycles;
+    longint c0;
+    longint t0;
+    int unsigned err_before;
+    string what;
+    // The vote outvotes one late chain; two or more hold the block one
+    // more cycle in reset.
+    late = $countones(late_mask) >= 2;
+    // Cycles in reset from the one in which rst_ni rises: their closing
+    // edges sample nothing.
+    reset_cycles = late ? 3 : 2;
+    what = $sformatf("reset_late_release chains %b late", late_mask);
+    landing = op(0, F_ADD, out_a(5), 2, 12'(12'h010 + 12'(late_mask)));
+    err_before = env.sb.prog_err_pulses;
+    env.req_assert_reset = 1'b1;
+    env.tick();
+    env.tick();
+    env.writes_in_reset   = 1'b1;
+    env.req_release_reset = 1'b1;
+    // A write in each cycle in reset from the rise of rst_ni, each to its
+    // own word of bank 1; the last is the one edge early.
+    for (int k = 0; k < reset_cycles; k++) begin
+      env.stim.prog_req = '{valid: 1'b1, bank: 1'b1, addr: 6'(1 + k), data: garbage};
+      env.tick();
+      if (k == 1) begin
+        // Between the first and second edges that see rst_ni high: the
+        // first edge has set every chain's first stage.
+        late_sync_value = dut.u_rst_sync.sync_q;
+        for (int chain = 0; chain < RST_CHAINS; chain++) begin
+          env.sb.expect_true(late_sync_value[chain][0] === 1'b1, $sformatf(
+                             "%s: chain %0d first stage not set by the first edge", what, chain));
+          if (late_mask[chain]) late_sync_value[chain][0] = 1'b0;
+        end
+        force dut.u_rst_sync.sync_q = late_sync_value;
+        release dut.u_rst_sync.sync_q;
+        env.sb.expect_true(dut.u_rst_sync.sync_q === late_sync_value, $sformatf(
+                           "%s: late first stage did not land", what));
+        if (late) begin
+          // The model holds the block one more release cycle (the env
+          // reads rst_low_prev as a release cycle to come). The
+          // synchronizer's own assertions check an ideal release after
+          // STAGES edges, which a late first stage breaks by design; they
+          // (and, as Verilator switches them all at once, every other
+          // assertion) are off over the late edge.
+          env.rst_low_prev = 1'b1;
+          $assertoff(0, dut);
+        end
+      end
+    end
+    // The first edge that samples: a write to bank 1 and a clearing switch
+    // to bank 0, whose cycle 0 this is.
+    env.stim.prog_req = '{valid: 1'b1, bank: 1'b1, addr: 6'd4, data: landing};
+    raise_request(1'b0, 0, 1'b1, c0);
+    if (late) $asserton(0, dut);
+    env.writes_in_reset = 1'b0;
+    while (env.model.sw_state != ec_top_pkg::ST_ACK) env.tick();
+    env.stim.cfg_req.valid = 1'b0;
+    env.run_cycles(20);
+    env.sb.expect_true(env.sb.prog_err_pulses == err_before, $sformatf(
+                       "%s: prog_err_o pulsed %0d times", what, env.sb.prog_err_pulses - err_before
+                       ));
+    for (int a = 1; a <= 3; a++) begin
+      env.sb.expect_true(dut.u_store.gen_bank[1].u_bank.mem_q[a] === p1[a], $sformatf(
+                         "%s: bank 1 word %0d changed by a write in reset", what, a));
+    end
+    env.sb.expect_true(dut.u_store.gen_bank[1].u_bank.mem_q[4] === landing, $sformatf(
+                       "%s: write at the first sampling edge lost", what));
+    expect_first_retire(c0, 0, $sformatf("%s: switch requested at the first sampling edge", what));
+    env.sb.expect_retired(1, out_a(0), 16'h0032, c0, $sformatf("%s: bank 0 pc 1", what));
+    // Run bank 1: the words aimed at in reset are unchanged, the word
+    // written at the first sampling edge runs.
+    t0 = env.cyc;
+    env.switch_to(1'b1, 0, 1'b1);
+    env.run_cycles(30);
+    env.sb.expect_retired(1, out_a(2), 16'h0042, t0, $sformatf("%s: bank 1 pc 1", what));
+    env.sb.expect_retired(2, out_a(3), 16'h0043, t0, $sformatf("%s: bank 1 pc 2", what));
+    env.sb.expect_retired(3, out_a(4), 16'h0044, t0, $sformatf("%s: bank 1 pc 3", what));
+    env.sb.expect_retired(4, out_a(5), 16'h0051 + 16'(late_mask), t0, $sformatf(
+                          "%s: word written at the first sampling edge", what));
+    expect_pin(7, safe(7), $sformatf("%s: a word written in reset ran", what));
+  endtask
+
+  task automatic test_reset_late_release();
+    instr_t p0[ec_top_pkg::PROG_WORDS];
+    instr_t p1[ec_top_pkg::PROG_WORDS];
+    instr_t garbage;
+    fill(p0);
+    fill(p1);
+    garbage = op(40, F_LDI, out_a(7), 0, 12'hBAD);
+    p0[0]   = op(0, F_LDI, 1, 0, 12'h031);
+    p0[1]   = op(0, F_ADD, out_a(0), 1, 1);
+    p0[2]   = op(2, F_LDI, 0, 0, 0);  // zero: loops at 2
+    p1[0]   = op(0, F_LDI, 2, 0, 12'h041);
+    p1[1]   = op(0, F_ADD, out_a(2), 2, 1);
+    p1[2]   = op(0, F_ADD, out_a(3), 2, 2);
+    p1[3]   = op(0, F_ADD, out_a(4), 2, 3);
+    p1[4]   = op(0, F_ADD, out_a(5), 2, 4);  // replaced at each first sampling edge
+    p1[5]   = op(5, F_LDI, 0, 0, 0);  // zero: loops at 5
+    env.load_bank(1'b0, p0);
+    env.load_bank(1'b1, p1);
+    // No chain late, each one alone, each pair, all three.
+    for (int mask = 0; mask < (1 << RST_CHAINS); mask++) begin
+      late_release_round(RST_CHAINS'(mask), p1, garbage);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // Reset in every switch state: idle before the first switch, idle while
   // running, each drain cycle, load, acknowledge
   // --------------------------------------------------------------------------
@@ -1461,6 +1590,7 @@ module tb_echo_check;
       "fault": test_fault();
       "reset": test_reset();
       "reset_write": test_reset_write();
+      "reset_late_release": test_reset_late_release();
       "reset_states": test_reset_states();
       "fault_causes": test_fault_causes();
       "upset_recovery": test_upset_recovery();
@@ -1492,6 +1622,7 @@ module tb_echo_check;
         "fault",
         "reset",
         "reset_write",
+        "reset_late_release",
         "reset_states",
         "fault_causes",
         "upset_recovery"

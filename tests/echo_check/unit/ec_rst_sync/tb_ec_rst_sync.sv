@@ -2,7 +2,8 @@
 // assert in the same time step, with or without a running clock, release
 // exactly STAGES clock edges after rst_ni rises, low and high glitches at
 // random points of the cycle, and single-bit upsets of the three chains in
-// reset, during the release walk and after the release.
+// reset, during the release walk and after the release; the ready flag
+// follows the same release as rst_no at every point.
 module tb_ec_rst_sync;
 
   localparam int unsigned NUM_CYCLES = 4000;
@@ -46,8 +47,14 @@ module tb_ec_rst_sync;
   logic clk;
   logic rst_n_in;
   logic rst_n_out[NUM_DUTS];
+  // The ready flag: the same release as rst_no, a vote of its own.
+  logic ready_out[NUM_DUTS];
 
   int unsigned releases_seen[NUM_DUTS];
+  int unsigned ready_releases_seen[NUM_DUTS];
+  // Time of the last rise of each output, to tell that both rose together.
+  longint last_release_time[NUM_DUTS];
+  longint last_ready_time[NUM_DUTS];
   int unsigned glitches;
   bit armed;
   // The clock is held low until the stimulus lets it run.
@@ -69,6 +76,7 @@ module tb_ec_rst_sync;
   // State just before the upset, checked one time unit after it.
   chains_t chains_before_upset;
   logic level_before_upset[NUM_DUTS];
+  logic ready_before_upset[NUM_DUTS];
   // Where the stimulus is in the current cycle: time units since the last
   // edge, as counted by its own waits.
   int time_in_cycle;
@@ -97,17 +105,19 @@ module tb_ec_rst_sync;
   int unsigned random_upsets_dropped;
 
   ec_rst_sync u_dut_default (
-      .clk_i (clk),
-      .rst_ni(rst_n_in),
-      .rst_no(rst_n_out[0])
+      .clk_i  (clk),
+      .rst_ni (rst_n_in),
+      .rst_no (rst_n_out[0]),
+      .ready_o(ready_out[0])
   );
 
   ec_rst_sync #(
       .STAGES(STAGES_LONG)
   ) u_dut_long (
-      .clk_i (clk),
-      .rst_ni(rst_n_in),
-      .rst_no(rst_n_out[1])
+      .clk_i  (clk),
+      .rst_ni (rst_n_in),
+      .rst_no (rst_n_out[1]),
+      .ready_o(ready_out[1])
   );
 
   ec_tb_clock #(
@@ -174,6 +184,7 @@ module tb_ec_rst_sync;
       if (armed) begin
         results.checks++;
         releases_seen[dut]++;
+        last_release_time[dut] = $time;
         if ($time != last_edge_time || rst_n_in !== 1'b1 || edges_since_release != STAGES_OF[dut])
         begin
           report($sformatf(
@@ -195,6 +206,35 @@ module tb_ec_rst_sync;
         end
       end
     end
+    // The ready flag moves where rst_no does: it rises at the STAGES-th edge
+    // that sees rst_ni high and falls in the time step where rst_ni falls.
+    always @(posedge ready_out[dut]) begin
+      if (armed) begin
+        results.checks++;
+        ready_releases_seen[dut]++;
+        last_ready_time[dut] = $time;
+        if ($time != last_edge_time || rst_n_in !== 1'b1 || edges_since_release != STAGES_OF[dut])
+        begin
+          report($sformatf(
+                 "STAGES=%0d ready_o rose off its edge (edges since release %0d)%s",
+                 STAGES_OF[dut],
+                 edges_since_release,
+                 in_flight_note()
+                 ));
+        end
+      end
+    end
+    always @(negedge ready_out[dut]) begin
+      if (armed) begin
+        results.checks++;
+        if ($time != last_fall_time) begin
+          report(
+              $sformatf(
+              "STAGES=%0d ready_o fell without rst_ni falling%s", STAGES_OF[dut], in_flight_note()
+              ));
+        end
+      end
+    end
   end
 
   task automatic check_levels(string where);
@@ -213,6 +253,32 @@ module tb_ec_rst_sync;
                edges_since_release,
                in_flight_note()
                ));
+      end
+      results.checks++;
+      if (ready_out[dut] !== expected) begin
+        report($sformatf(
+               "STAGES=%0d %s: ready_o %b, expected %b (rst_ni %b, edges %0d)%s",
+               STAGES_OF[dut],
+               where,
+               ready_out[dut],
+               expected,
+               rst_n_in,
+               edges_since_release,
+               in_flight_note()
+               ));
+      end
+      // Released: both rose at the same edge.
+      if (expected) begin
+        results.checks++;
+        if (last_ready_time[dut] != last_release_time[dut]) begin
+          report($sformatf(
+                 "STAGES=%0d %s: ready_o rose at t=%0t, rst_no at t=%0t",
+                 STAGES_OF[dut],
+                 where,
+                 last_ready_time[dut],
+                 last_release_time[dut]
+                 ));
+        end
       end
     end
   endtask
@@ -308,6 +374,7 @@ module tb_ec_rst_sync;
     chains = read_chains(upset.dut);
     chains_before_upset = chains;
     foreach (level_before_upset[dut]) level_before_upset[dut] = rst_n_out[dut];
+    foreach (ready_before_upset[dut]) ready_before_upset[dut] = ready_out[dut];
     active_upset = upset;
     active_phase = phase_of(STAGES_OF[upset.dut]);
     active_walk_step = edges_since_release;
@@ -357,6 +424,16 @@ module tb_ec_rst_sync;
                STAGES_OF[dut],
                level_before_upset[dut],
                rst_n_out[dut],
+               in_flight_note()
+               ));
+      end
+      results.checks++;
+      if (ready_out[dut] !== ready_before_upset[dut]) begin
+        report($sformatf(
+               "STAGES=%0d ready_o moved from %b to %b on an upset%s",
+               STAGES_OF[dut],
+               ready_before_upset[dut],
+               ready_out[dut],
                in_flight_note()
                ));
       end
@@ -534,6 +611,9 @@ module tb_ec_rst_sync;
     random_upsets_dropped = 0;
     cov_reset_move_in_flight = 0;
     foreach (releases_seen[dut]) releases_seen[dut] = 0;
+    foreach (ready_releases_seen[dut]) ready_releases_seen[dut] = 0;
+    foreach (last_release_time[dut]) last_release_time[dut] = -1;
+    foreach (last_ready_time[dut]) last_ready_time[dut] = -1;
     foreach (cov_upsets[dut, phase]) cov_upsets[dut][phase] = 0;
     foreach (cov_random_upsets[dut, phase]) cov_random_upsets[dut][phase] = 0;
     foreach (cov_walk_step[dut, step]) cov_walk_step[dut][step] = 0;
@@ -628,6 +708,15 @@ module tb_ec_rst_sync;
 
     foreach (releases_seen[dut]) begin
       if (releases_seen[dut] == 0) report($sformatf("STAGES=%0d never released", STAGES_OF[dut]));
+      results.checks++;
+      if (ready_releases_seen[dut] != releases_seen[dut]) begin
+        report($sformatf(
+               "STAGES=%0d ready_o rose %0d times, rst_no %0d",
+               STAGES_OF[dut],
+               ready_releases_seen[dut],
+               releases_seen[dut]
+               ));
+      end
     end
     if (sweep_points_done != SWEEP_POINTS) begin
       report($sformatf("sweep planted %0d of %0d points", sweep_points_done, SWEEP_POINTS));
