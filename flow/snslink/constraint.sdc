@@ -50,3 +50,8 @@ set_input_delay -min $in_min -clock clk_i [get_ports {miso_i trig_i}]
 # synchronizer, whose output is timed as an ordinary path (recovery and
 # removal at every other flop). No path from rst_ni is a timed data path.
 set_false_path -from [get_ports rst_ni]
+# The pin carries the synchronous inputs' delays all the same, so no port is
+# left without a minimum and a maximum; the false path leaves no check that
+# reads them.
+set_input_delay -max $in_budget -clock clk_i [get_ports rst_ni]
+set_input_delay -min $in_min -clock clk_i [get_ports rst_ni]

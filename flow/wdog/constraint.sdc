@@ -52,3 +52,8 @@ foreach {from_clk to_clk} {clk_i wdg_clk_i wdg_clk_i clk_i} {
 # whose output is timed as an ordinary path (recovery and removal at every
 # other flop). No path from them is a timed data path.
 set_false_path -from [get_ports {rst_ni por_ni}]
+# Both pins carry the bus inputs' delays all the same, so no port is left
+# without a minimum and a maximum; the false path leaves no check that reads
+# them.
+set_input_delay -max [expr {0.40 * $bus_period}] -clock clk_i [get_ports {rst_ni por_ni}]
+set_input_delay -min 0 -clock clk_i [get_ports {rst_ni por_ni}]
