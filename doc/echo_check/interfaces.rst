@@ -185,7 +185,9 @@ in the two release cycles is dropped, and ``prog_err_o`` stays low. The
 write path reads a ready flag for this, a second vote of the block
 reset's synchronizer chains (``u_rst_sync`` ``ready_o``), released at the
 same edge as the block; the third rising edge that sees ``rst_ni`` high
-is the first to take a program write, as it is for ``cfg_req_i``.
+is the first to take a program write, as it is for ``cfg_req_i``. In
+silicon, first stages that resolve late in two of the three chains move
+that edge to the fourth for the block and the write path alike.
 A write in the cycle in which ``rst_ni`` falls may leave its one word
 old, new or mixed (the ready flag falls asynchronously); the host
 reloads the program after a reset.
