@@ -1552,6 +1552,315 @@ module tb_echo_check;
   endtask
 
   // --------------------------------------------------------------------------
+  // A reset pulse shorter than a cycle between two edges, with assertions
+  // on: rst_ni falls GLITCH_FALL into one clock phase and rises GLITCH_WIDTH
+  // later, before that phase ends, so no edge sees it low. Every output is
+  // at its reset value at once; the edge that closes the pulse's cycle and
+  // the next are the two release edges, whose program writes are dropped
+  // without prog_err_o; the third edge takes a write and a switch, and the
+  // words written before the pulse are all still in the store. Pulses in
+  // the low and in the high phase, each from a running program, from an
+  // acknowledged switch with valid held high, and from a latched fault.
+  // --------------------------------------------------------------------------
+  // The clock is 5 time units high and 5 low (ec_tb_clock) and the bench
+  // has no timescale: the pulse falls 1 unit into a phase, 2 units wide.
+  localparam int GLITCH_FALL = 1;
+  localparam int GLITCH_WIDTH = 2;
+  localparam int GLITCH_RUNNING = 0;
+  localparam int GLITCH_ACK_HIGH = 1;
+  localparam int GLITCH_FAULTED = 2;
+  localparam int GLITCH_KINDS = 3;
+  // Bank 0 word written in the cycle before the pulse (the running bank:
+  // dropped with prog_err_o); first bank 0 word written in the pulse's own
+  // cycle, one a round; bank 1 words written at the second release edge
+  // and at the third edge.
+  localparam int GLITCH_GUARDED_ADDR = 40;
+  localparam int GLITCH_FALL_ADDR = 41;
+  localparam int GLITCH_RELEASE_ADDR = 2;
+  localparam int GLITCH_LANDING_ADDR = 3;
+
+  // Hand values of the store's words, and the bank 0 words written in a
+  // pulse's own cycle, which no check reads.
+  instr_t glitch_expect[ec_pkg::NBANKS][ec_top_pkg::PROG_WORDS];
+  bit glitch_excluded[ec_top_pkg::PROG_WORDS];
+
+  function automatic string glitch_kind_name(int kind);
+    case (kind)
+      GLITCH_RUNNING: return "running";
+      GLITCH_ACK_HIGH: return "cfg_ack_o high";
+      default: return "fault latched";
+    endcase
+  endfunction
+
+  // Every output at its reset value (Interfaces, Reset).
+  function automatic bit pins_at_reset();
+    return tif.out_vec === ec_top_pkg::TB_SAFE_OUT && tif.fault === 1'b0 &&
+        tif.fault_cause === 4'b0000 && tif.cfg_ack === 1'b0 && tif.prog_err === 1'b0;
+  endfunction
+
+  function automatic string pins_text();
+    return $sformatf(
+        "out_o %h fault_o %b fault_cause_o %b cfg_ack_o %b prog_err_o %b",
+        tif.out_vec,
+        tif.fault,
+        tif.fault_cause,
+        tif.cfg_ack,
+        tif.prog_err
+    );
+  endfunction
+
+  // The pulse, GLITCH_FALL after the falling edge just passed or, in the
+  // high phase, after the next rising edge; the pins are checked just
+  // before the fall, in the time step of the fall, just before the rise and
+  // after it, with no clock edge in between.
+  task automatic reset_glitch_pulse(bit high_phase, int kind, string what);
+    longint t_fall;
+    int unsigned edges_before;
+    if (high_phase) @(posedge tif.clk);
+    #(GLITCH_FALL);
+    edges_before = u_clock.cycle_count;
+    env.sb.expect_true(tif.clk === high_phase, $sformatf(
+                       "%s: clk_i %b at the fall, not in the pulse's phase", what, tif.clk));
+    // The write to the running bank in the cycle before: its error pulse.
+    env.sb.expect_true(tif.prog_err === 1'b1, $sformatf(
+                       "%s: prog_err_o %b just before the pulse, hand value 1", what, tif.prog_err
+                       ));
+    if (kind == GLITCH_FAULTED)
+      env.sb.expect_true(tif.fault === 1'b1 && tif.fault_cause !== 4'b0000, $sformatf(
+                         "%s: fault not latched just before the pulse: %s", what, pins_text()));
+    else
+      env.sb.expect_true(
+          tif.out_vec !== ec_top_pkg::TB_SAFE_OUT && tif.fault === 1'b0, $sformatf(
+          "%s: out_o at SAFE_OUT or fault_o high just before the pulse: %s", what, pins_text()));
+    env.sb.expect_true(tif.cfg_ack === 1'(kind == GLITCH_ACK_HIGH), $sformatf(
+                       "%s: cfg_ack_o %b just before the pulse", what, tif.cfg_ack));
+    env.drv.set_reset(1'b1);
+    t_fall = longint'($time);
+    fork
+      wait (tif.out_vec === ec_top_pkg::TB_SAFE_OUT && tif.fault === 1'b0 &&
+            tif.fault_cause === 4'b0000 && tif.cfg_ack === 1'b0 && tif.prog_err === 1'b0);
+      #1;
+    join_any
+    disable fork;
+    env.sb.expect_true(longint'($time) == t_fall && pins_at_reset(), $sformatf(
+                       "%s: not at reset values in the time step rst_ni fell: %s", what, pins_text()
+                       ));
+    // The fork ends in the fall's time step, or 1 later if the reset was late.
+    if (longint'($time) == t_fall) #(GLITCH_WIDTH);
+    else #(GLITCH_WIDTH - 1);
+    env.sb.expect_true(
+        pins_at_reset() && tif.clk === high_phase && u_clock.cycle_count == edges_before, $sformatf(
+        "%s: just before rst_ni rises (edges %0d): %s",
+        what,
+        u_clock.cycle_count - edges_before,
+        pins_text()
+        ));
+    env.drv.set_reset(1'b0);
+    #1;
+    env.sb.expect_true(
+        pins_at_reset() && tif.clk === high_phase && u_clock.cycle_count == edges_before, $sformatf(
+        "%s: after rst_ni rose, before the next edge: %s", what, pins_text()));
+  endtask
+
+  // Every word of both banks against its hand value but the words written
+  // in a pulse's own cycle.
+  task automatic check_glitch_store(string what);
+    instr_t word;
+    for (int b = 0; b < ec_pkg::NBANKS; b++) begin
+      for (int a = 0; a < ec_top_pkg::PROG_WORDS; a++) begin
+        if (b == 0 && glitch_excluded[a]) continue;
+        word = (b == 0) ? dut.u_store.gen_bank[0].u_bank.mem_q[a] :
+            dut.u_store.gen_bank[1].u_bank.mem_q[a];
+        env.sb.expect_true(word === glitch_expect[b][a], $sformatf(
+                           "%s: store bank %0d word %0d is %h, hand value %h",
+                           what,
+                           b,
+                           a,
+                           word,
+                           glitch_expect[b][a]
+                           ));
+      end
+    end
+  endtask
+
+  task automatic glitch_round(bit high_phase, int kind, int round, instr_t garbage);
+    longint c0;
+    longint t0;
+    int unsigned err_before;
+    int fall_addr;
+    instr_t landing;
+    bit took;
+    string what;
+    what =
+        $sformatf("reset_glitch %s phase, %s", high_phase ? "high" : "low", glitch_kind_name(kind));
+    fall_addr = GLITCH_FALL_ADDR + round;
+    landing = op(0, F_ADD, out_a(4), 2, 12'(12'h010 + round));
+    // Bank 0 running, OUT0 and OUT1 retired away from SAFE_OUT.
+    if (kind == GLITCH_ACK_HIGH) begin
+      raise_request(1'b0, 0, 1'b1, c0);
+      while (env.model.sw_state != ec_top_pkg::ST_ACK) env.tick();
+      env.run_cycles(30);
+      env.sb.expect_true(env.model.sw_state == ec_top_pkg::ST_ACK && tif.cfg_ack === 1'b1,
+                         $sformatf("%s: cfg_ack_o not held by valid", what));
+    end else begin
+      env.switch_to(1'b0, 0, 1'b1);
+      env.run_cycles(30);
+    end
+    expect_pin(0, 16'h0052, $sformatf("%s: OUT0 before the pulse", what));
+    expect_pin(1, 16'h0053, $sformatf("%s: OUT1 before the pulse", what));
+    if (kind == GLITCH_FAULTED) begin
+      // The pipeline's bank select flips (the model follows it): a PC
+      // cause, fault_o latched, outputs at SAFE_OUT, fetch stopped.
+      deliberate_upset_window = 1'b1;
+      env.sb.fault_allowed = 1'b1;
+      @(posedge tif.clk);
+      #1;
+      env.sb.expect_true(env.model.sw_state == ec_top_pkg::ST_IDLE && env.model.fetch_running(),
+                         $sformatf("%s: program not running", what));
+      $assertoff(0, dut);
+      flip_for_recovery(ec_top_pkg::RECOVER_PIPE_BANK, took);
+      env.sb.expect_true(took, $sformatf("%s: the upset did not take", what));
+      env.tick();
+      @(posedge tif.clk);
+      #1;
+      $asserton(0, dut);
+      env.run_cycles(8);
+      env.sb.expect_true(
+          env.last_obs.fault === 1'b1 && env.last_obs.out_vec === ec_top_pkg::TB_SAFE_OUT,
+          $sformatf(
+          "%s: fault_o %b out_o %h after the upset, hand value 1, SAFE_OUT",
+          what,
+          env.last_obs.fault,
+          env.last_obs.out_vec
+          ));
+    end
+    env.sb.expect_true(!env.model.pending(), $sformatf("%s: a switch is pending", what));
+    err_before = env.sb.prog_err_pulses;
+    // The cycle before the pulse: a write to the running bank, dropped with
+    // prog_err_o in the pulse's cycle.
+    env.stim.prog_req = '{
+        valid: 1'b1,
+        bank: 1'b0,
+        addr: 6'(GLITCH_GUARDED_ADDR),
+        data: garbage
+    };
+    env.tick();
+    env.writes_in_reset = 1'b1;
+    if (high_phase) begin
+      reset_glitch_pulse(1'b1, kind, what);
+      // The env reads rst_ni at falling edges only, and this one comes
+      // after the pulse: the model takes the reset here, so that the
+      // falling edge compares this cycle's pins with their reset values.
+      env.model.reset_state();
+      env.sb.reset_seen();
+      env.sb.resets_in_operation++;
+    end
+    // The pulse's cycle, whose closing edge is the first release edge. No
+    // falling edge sees rst_ni low, so the model is held in reset here and
+    // in the next cycle explicitly (the env reads rst_low_prev as a release
+    // cycle to come). rst_ni falls in this cycle, so its write may leave
+    // its word old, new or mixed: only prog_err_o is checked for it, and
+    // its word leaves the store checks (the model forgets it too).
+    env.rst_low_prev  = 1'b1;
+    env.stim.prog_req = '{valid: 1'b1, bank: 1'b0, addr: 6'(fall_addr), data: garbage};
+    env.tick();
+    env.model.known[0][fall_addr] = 1'b0;
+    glitch_excluded[fall_addr] = 1'b1;
+    if (!high_phase) begin
+      reset_glitch_pulse(1'b0, kind, what);
+      env.sb.resets_in_operation++;
+    end
+    if (kind == GLITCH_FAULTED) begin
+      env.sb.fault_allowed = 1'b0;
+      deliberate_upset_window = 1'b0;
+    end
+    // Second release edge: a write to bank 1, which would land outside reset.
+    env.rst_low_prev  = 1'b1;
+    env.stim.prog_req = '{valid: 1'b1, bank: 1'b1, addr: 6'(GLITCH_RELEASE_ADDR), data: garbage};
+    env.tick();
+    env.sb.expect_true(
+        env.last_obs.out_vec === ec_top_pkg::TB_SAFE_OUT && env.last_obs.fault === 1'b0 &&
+                       env.last_obs.cause === 4'b0000 && env.last_obs.cfg_ack === 1'b0 &&
+                       env.last_obs.prog_err === 1'b0,
+        $sformatf("%s: pins of the cycle after the pulse's: not at reset values", what));
+    // Third edge, the first to sample: a write to bank 1 lands and a switch
+    // to bank 0, entry 1, without clear is taken (its cycle 0).
+    env.stim.prog_req = '{
+        valid: 1'b1,
+        bank: 1'b1,
+        addr: 6'(GLITCH_LANDING_ADDR),
+        data: landing
+    };
+    raise_request(1'b0, 1, 1'b0, c0);
+    env.writes_in_reset = 1'b0;
+    env.sb.expect_true(
+        env.last_obs.out_vec === ec_top_pkg::TB_SAFE_OUT && env.last_obs.fault === 1'b0 &&
+                       env.last_obs.cfg_ack === 1'b0 && env.last_obs.prog_err === 1'b0,
+        $sformatf("%s: pins of the third edge's cycle: not at reset values", what));
+    while (env.model.sw_state != ec_top_pkg::ST_ACK) env.tick();
+    env.stim.cfg_req.valid = 1'b0;
+    env.run_cycles(20);
+    // The dropped write before the pulse pulses prog_err_o once; in the
+    // high phase the pulse cuts that pulse before a falling edge sees it.
+    env.sb.expect_true(env.sb.prog_err_pulses == err_before + (high_phase ? 0 : 1), $sformatf(
+                       "%s: prog_err_o pulses %0d, hand value %0d",
+                       what,
+                       env.sb.prog_err_pulses - err_before,
+                       high_phase ? 0 : 1
+                       ));
+    glitch_expect[1][GLITCH_LANDING_ADDR] = landing;
+    check_glitch_store(what);
+    // Registers reset by the pulse: R1 = 0, so OUT0 = 1 and OUT1 = 2.
+    expect_first_retire(c0, 1, $sformatf("%s: switch requested at the third edge", what));
+    env.sb.expect_retired(1, out_a(0), 16'h0001, c0, $sformatf("%s: bank 0 pc 1", what));
+    env.sb.expect_retired(2, out_a(1), 16'h0002, c0, $sformatf("%s: bank 0 pc 2", what));
+    expect_pin(0, 16'h0001, $sformatf("%s: OUT0 after the pulse", what));
+    expect_pin(1, 16'h0002, $sformatf("%s: OUT1 after the pulse", what));
+    // Bank 1: the word aimed at the second release edge is unchanged, the
+    // word written at the third edge runs.
+    t0 = env.cyc;
+    env.switch_to(1'b1, 0, 1'b1);
+    env.run_cycles(30);
+    env.sb.expect_retired(1, out_a(2), 16'h0062, t0, $sformatf("%s: bank 1 pc 1", what));
+    env.sb.expect_retired(2, out_a(3), 16'h0063, t0, $sformatf(
+                          "%s: bank 1 word written at the second release edge", what));
+    env.sb.expect_retired(3, out_a(4), 16'h0071 + 16'(round), t0, $sformatf(
+                          "%s: bank 1 word written at the third edge", what));
+    expect_pin(7, safe(7), $sformatf("%s: a word written in reset ran", what));
+  endtask
+
+  task automatic test_reset_glitch();
+    instr_t p0[ec_top_pkg::PROG_WORDS];
+    instr_t p1[ec_top_pkg::PROG_WORDS];
+    instr_t garbage;
+    int round;
+    fill(p0);
+    fill(p1);
+    garbage = op(40, F_LDI, out_a(7), 0, 12'hBAD);
+    p0[0]   = op(0, F_LDI, 1, 0, 12'h051);
+    p0[1]   = op(0, F_ADD, out_a(0), 1, 1);
+    p0[2]   = op(0, F_ADD, out_a(1), 1, 2);
+    p0[3]   = op(3, F_LDI, 0, 0, 0);  // zero: loops at 3
+    p1[0]   = op(0, F_LDI, 2, 0, 12'h061);
+    p1[1]   = op(0, F_ADD, out_a(2), 2, 1);
+    p1[2]   = op(0, F_ADD, out_a(3), 2, 2);  // aimed at by each second release edge
+    p1[3]   = op(0, F_ADD, out_a(4), 2, 3);  // replaced at each third edge
+    p1[4]   = op(4, F_LDI, 0, 0, 0);  // zero: loops at 4
+    env.load_bank(1'b0, p0);
+    env.load_bank(1'b1, p1);
+    glitch_expect[0] = p0;
+    glitch_expect[1] = p1;
+    foreach (glitch_excluded[a]) glitch_excluded[a] = 1'b0;
+    round = 0;
+    for (int phase = 0; phase < 2; phase++) begin
+      for (int kind = 0; kind < GLITCH_KINDS; kind++) begin
+        glitch_round(1'(phase), kind, round, garbage);
+        round++;
+      end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // Program store contents against the model: every word the model knows
   // (accepted writes only) must be in the bank's flops, so a dropped write
   // that changed a word is caught here as well as by execution.
@@ -1594,6 +1903,7 @@ module tb_echo_check;
       "reset_states": test_reset_states();
       "fault_causes": test_fault_causes();
       "upset_recovery": test_upset_recovery();
+      "reset_glitch": test_reset_glitch();
       default: env.sb.error($sformatf("unknown test %s", name));
     endcase
     env.run_cycles(10);
