@@ -67,7 +67,9 @@ ec_out_ports   checked writes and safe through the commit stage (on the pins
                and all three agree again one edge later
 ec_rst_sync    asynchronous assert, release after STAGES edges, a single-bit
                upset in any chain flop in every phase: rst_no never moves,
-               the chain refills within STAGES edges
+               the chain refills within STAGES edges; ready_o released with
+               rst_no at every check, falling only with rst_ni, never moved
+               by a single-bit upset
 ============== ====================================================================
 
 ec_pipe random programs are weighted toward hazards at distance one to
@@ -98,6 +100,19 @@ a clearing switch that resumes; program writes presented while ``rst_ni``
 is low and in the two release cycles before the synchronized reset rises,
 to the running and to the idle bank: none lands and ``prog_err_o`` stays
 low, while a write in the first cycle out of reset lands (``reset_write``);
+the same with the first stages of one, two or all three synchronizer
+chains forced back to 0 after the first release edge, as a late-resolving
+first stage would leave them: with one late chain the block leaves reset
+on time, with two or three one edge later, and in every case the first
+edge that samples ``cfg_req_i`` takes a write and a switch while every
+earlier write is dropped without ``prog_err_o`` (``reset_late_release``);
+a reset pulse shorter than a cycle, in the clock's low and in its high
+phase, from a running, an acknowledged and a faulted state: the pins at
+their reset values in the time step ``rst_ni`` falls, the writes at the
+two release edges dropped, the third edge taking a write and a switch,
+the store keeping its words (the word written in the pulse's own cycle,
+which the specification leaves undefined, is not checked)
+(``reset_glitch``);
 a reset in every switch state: idle before the first switch, idle while
 running, each drain cycle, the load cycle and the acknowledge
 (``reset_states``); a fault of each cause from one deliberate upset in a
@@ -923,7 +938,7 @@ id  line                 class   test run                                       
 === ==================== ======= ========================================================== ==================================
 c01 ec_pipe.sv:107       control ec_pipe +seed=1 +cycles=60000                              bench check
 c02 ec_switch_ctrl.sv:91 control ec_switch_ctrl +seed=1 +switches=400                       bench check
-c03 ec_rst_sync.sv:37    control ec_rst_sync +seed=1                                        bench check
+c03 ec_rst_sync.sv:39    control ec_rst_sync +seed=1                                        bench check
 c04 ec_pipe.sv:66        control ec_pipe +seed=1 +cycles=60000                              assertion a_p3_level
 c05 ec_fault_ctrl.sv:37  control ec_fault_ctrl +seed=1                                      bench check
 c06 ec_fault_ctrl.sv:24  control ec_fault_ctrl +seed=1                                      bench check
@@ -932,17 +947,17 @@ c08 ec_pipe.sv:47        control ec_pipe +seed=1 +cycles=60000                  
 c09 ec_fault_ctrl.sv:58  control ec_fault_ctrl +seed=1                                      bench check
 c10 ec_regarray.sv:41    control ec_regarray +seed=1                                        assertion a_hold_without_write
 c11 ec_fault_ctrl.sv:44  control ec_fault_ctrl +seed=1                                      bench check
-c12 echo_check.sv:277    control echo_check_top +test=fault_causes +seed=1                  bench check
+c12 echo_check.sv:274    control echo_check_top +test=fault_causes +seed=1                  bench check
 c13 ec_prog_store.sv:54  control ec_prog_store +seed=1                                      bench check
 c14 ec_pipe.sv:78        control ec_pipe +seed=1 +cycles=60000                              assertion a_operand_onehot
 c15 ec_prog_store.sv:43  control ec_prog_store +seed=1                                      assertion a_pending_bank_protected
 d01 ec_shadow.sv:154     data    ec_shadow +seed=1 +mode=clean +cycles=30000 +load_cases=40 bench check
-d02 ec_rst_sync.sv:31    data    ec_rst_sync +seed=1                                        bench check
+d02 ec_rst_sync.sv:33    data    ec_rst_sync +seed=1                                        bench check
 d03 ec_pipe.sv:45        data    ec_pipe +seed=1 +cycles=60000                              assertion a_p3_level
 d04 ec_pipe.sv:70        data    ec_pipe +seed=1 +cycles=60000                              assertion a_p3_level
 d05 ec_out_ports.sv:93   data    ec_out_ports +seed=1                                       bench check
 d06 ec_alu.sv:36         data    ec_alu +seed=1                                             bench check
-d07 echo_check.sv:114    data    echo_check_top +test=random +seed=1 +cycles=60000          bench check
+d07 echo_check.sv:111    data    echo_check_top +test=random +seed=1 +cycles=60000          bench check
 d08 ec_out_ports.sv:57   data    ec_out_ports +seed=1                                       bench check
 d09 ec_alu.sv:49         data    ec_alu +seed=1                                             bench check
 d10 ec_alu.sv:30         data    ec_alu +seed=1                                             bench check
