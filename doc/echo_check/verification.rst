@@ -871,8 +871,8 @@ cg_recovery         one clearing switch ends the fault of a pipeline or   24
 Figures
 -------
 
-From one ``make coverage`` run on the RTL with the recovery-load
-compares: 80 runs of the eleven benches (55 unit runs, 25 top-level
+From one ``make coverage`` run on the RTL with one reset synchronizer
+(two votes): 82 runs of the eleven benches (55 unit runs, 27 top-level
 runs), all passed; the upset campaign not included. Lines and branches
 as lcov counts them (``lcov --list``):
 

@@ -42,7 +42,7 @@ layout: their layouts come with their releases.
 | tests/<block>/top_<name>/ | the top bench built with another CFG (bench `<block>_top_<name>`) |
 | tests/echo_check/upset/, tests/brake/upset/ | the single-bit upset campaigns; their flop lists are made at build time (`mk/upset.mk`, `mk/brake.mk`) |
 | tests/<block>/netlist/ | netlist tests of the flow's synthesized netlist (echo_check, qei, pwm; run by `make pnr` and `make pnr-<block>`) |
-| tests/common/ | bench code shared by the blocks (register-bus driver, report, watchdog, the VPI upset machinery and the flop lister) |
+| tests/common/ | bench code shared by the blocks (register-bus driver, report, watchdog, the VPI upset machinery and the flop lister); `unit/cmn_rst_sync/` the reset synchronizer's unit bench |
 | tests/cases/ | run lists (`<bench>.runs`: one run a line, seed included), workloads, the mutant tables (`<block>.mutants`) |
 | tests/fixtures/ | files from elsewhere (none yet) |
 | tests/tools/ | the bench runner, the mutant runner and its candidate-line lister |
@@ -117,7 +117,7 @@ that measured it.
 |---|---|---|
 | cycles to the n-th retirement | exactly n + fill latency (3) + 4 per taken branch | exact on every retirement: 112,034 retirements over the 8 random top-level runs (`make test`, bench echo_check_top), and every retirement of the 10 ec_pipe runs (`make test`, bench ec_pipe) |
 | cfg_ack_o after cfg_req_i | within 6 cycles | worst 6 cycles over 1,583 switches in the 8 random top-level runs (`make test`, bench echo_check_top) and over every switch of the ec_switch_ctrl unit bench (`make test`) |
-| single-bit upsets masked or flagged | at least 99% of 2,000, misses printed | 2,000 of 2,000 (100.00%), 0 misses, 30 of the masked latent; a focused run of 1,800 upsets on the rarely drawn windows (bank selects in a switch, switch copies, fault flops) has no miss (`make test`, bench echo_check_upset) |
+| single-bit upsets masked or flagged | at least 99% of 2,000, misses printed | 2,000 of 2,000 (100.00%), 0 misses, 22 of the masked latent; a focused run of 1,800 upsets on the rarely drawn windows (bank selects in a switch, switch copies, fault flops) has no miss (`make test`, bench echo_check_upset) |
 | clock | 400 MHz on ASAP7, slow and fast corners, routed, no DRC, no negative setup or hold slack | met on the landed RTL: every one of 30,308 nets routed, 0 router DRC violations, worst setup slack +43.3 ps at WC and +1,104.6 ps at BC, worst hold slack +63.0 ps at WC and +26.6 ps at BC, TNS 0; 31,698 cells, 4,640.2 um2, 46.7% utilisation (`make pnr`); the flow's netlist keeps every redundant flop and passes the replay and start-from-unknown tests (`make pnr`) |
 
 ### What works now
@@ -125,8 +125,10 @@ that measured it.
 - Every unit of the specification is in RTL: ec_pkg, ec_alu, ec_regarray,
   ec_prog_store, ec_vpc, ec_pipe, ec_shadow, ec_switch_ctrl (two copies),
   ec_fault_ctrl, ec_out_ports (three copies, each behind its own commit
-  register), ec_rst_sync and the echo_check top level with the ports
-  above.
+  register), ec_rst_sync (one synchronizer of `rst_ni`: three chains, one
+  vote for the block reset and one for the program-write ready flag, so
+  both leave reset at the same edge) and the echo_check top level with
+  the ports above.
 - `make test`: ten unit benches and the class-based top-level bench, all
   self-checking against independent models on fixed seeds
   (`tests/cases/`), from random initial state with assertions on. The top
@@ -139,15 +141,17 @@ that measured it.
   squashed slot, switch as a branch resolves, same-cycle read and write,
   IN write then read, guarded writes, fields changing while pending, a
   forced fault with non-clearing and clearing switches, program writes
-  during reset, a reset in every switch state, a fault of each cause, and
-  recovery by one clearing switch from a bank-select or switch-copy
-  upset).
+  during reset, the same with late-resolving synchronizer first stages
+  forced in one, two or three chains, a reset pulse shorter than a cycle
+  in either clock phase, a reset in every switch state, a fault of each
+  cause, and recovery by one clearing switch from a bank-select or
+  switch-copy upset).
 - The upset campaign (`make test`, bench echo_check_upset): 2,000 upsets
-  drawn over the 1,371 flop bits of the synthesized netlist that the
+  drawn over the 1,365 flop bits of the synthesized netlist that the
   specification does not exclude, injected through VPI with no hook in
   the RTL, each classed against the upset-free run (specification, Upset
   campaign).
-- `make coverage`: 80 runs (55 unit-bench, 25 top-level), all pass;
+- `make coverage`: 82 runs (55 unit-bench, 27 top-level), all pass;
   lines 217 of 217 (100.0%) and branches 719 of 719 (100.0%) of
   rtl/echo_check by lcov, every file at 100% (ec_pkg has nothing to count);
   86 of 86 covergroup bins hit. Exclusions (tests/echo_check/coverage.vlt,
@@ -304,8 +308,10 @@ Specification: [doc/snslink/](doc/snslink/index.rst).
 | wdog, brake and snslink have no layout, no netlist tests, no coverage or mutant figures | they are built and verified up to timing before placement (`make timing-<block>`); layout, netlist tests, coverage and mutants come with their releases, so `make pnr-<block>` fails for them at the netlist step; brake's counters saturate at 2^28 - 1 clocks, which no run reaches, so its coverage needs an exclusion or a deposit bench first |
 | echo_check 1.1 (program-store ECC, input-operand parity, diagnostics bus, comparator self-test, error forcing, program signature) is not built | release 1.0 leaves the program store and the forwarded input operands uncovered, as its specification documents |
 | Verilator 5.052's `randomize()` with `dist` constraints depends on `+verilator+seed` as well as the object's seed | the same build and run line reproduce, but a random top-level run's stimulus can shift when the RTL changes (seed 3 of the top bench went from 6,348 to 6,203 retirements with the commit stage) |
-| Concurrent assertions see reset only at clock edges | benches hold every reset across at least one edge; a reset pulse between two edges is exercised only in the ec_rst_sync, ec_out_ports and pwm_interlock benches; `cmn_rst_sync`'s release assertion would misread such a pulse |
+| Concurrent assertions see reset only at clock edges | the two reset synchronizers (`ec_rst_sync`, `cmn_rst_sync`) track a raw reset between edges with a flag the reset sets at once; every other assertion is disabled by a synchronized reset, which stays low through the next edge after any pulse, or checks only states the reset forces (a future look-back deeper than the synchronizer's two stages under a synchronized reset could misfire after a pulse); pulses between edges are exercised in the cmn_rst_sync, ec_rst_sync, ec_out_ports and pwm_interlock benches and the reset_glitch cases of every top bench (por_glitch too for wdog); the companion top benches' models take a reset only at an edge, so those cases bring the model in line themselves |
 | Verilator ignores the scope of `$assertoff` | the top bench's deliberate upsets turn all assertions off for the one edge after each flip |
+| `ec_rst_sync`'s release assertion counts exactly two edges | a first stage that resolves late is legal in silicon but not in simulation; the top bench's reset_late_release forces it and turns all assertions off for the two edges around it (Verilator ignores `$assertoff`'s scope), so the write path is checked there by the bench's store and retirement checks alone |
+| pwm's and brake's asynchronous pins are false-pathed to every register | `set_false_path -from <pins> -to [all_registers]` is wider than the first synchronizer flops it is for: a future direct use of such a pin in clocked logic would go untimed without a warning (snslink names the flops and stops the flow if they are missing) |
 | The ec_pipe bench never has a load meet a taken branch in BR | the switch's drain guarantees BR is empty at a load, so the load-over-redirect priority is not exercised |
 | Upsets while a fault is latched, during reset and its release, and in a run with a reset in operation are not drawn by the campaign | its upset-free workloads never fault and have no reset in operation; the recovery-load cases are covered by the top bench's directed upsets instead; the campaign's simulation is two-state |
 | Two deliberate test bugs go unseen by the upset campaign: the checker's zero-flag compare removed, and `cfg_ack_o` taken from one switch copy | by design a single upset is caught by another compare first (the taken-flag compare one cycle later; the live switch-copy compare on `fault_o`); the unit benches catch both |
