@@ -1,10 +1,13 @@
 # Layout flow (outside CI): the stock OpenROAD flow on ASAP7 for every block
 # with flow/<block>/config.mk. FLOW_HOME is the flow's install folder.
-#   make timing-<block>  synthesis and floorplan, ten worst setup paths at WC
+#   make timing-<block>  synthesis and floorplan, ten worst setup paths at WC,
+#                        the port delays (a minimum and a maximum on every
+#                        port) and the port paths' hold before the clock tree
 #   make pnr             echo_check through detailed route, figures and checks
 #   make pnr-<block>     a companion block through detailed route, its figures
-#                        (pwm also: the asynchronous trip gate's routed delay)
-#                        and the netlist tests
+#                        (hold of the port paths and the port delays among
+#                        them; pwm also: the asynchronous trip gate's routed
+#                        delay) and the netlist tests
 #   make netlist-<block> GL_NETLIST=<netlist>  the netlist tests alone
 FLOW_BLOCKS := $(patsubst flow/%/config.mk,%,$(wildcard flow/*/config.mk))
 FLOW_REPORT := python3 flow/tools/flow_report.py
