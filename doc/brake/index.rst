@@ -90,8 +90,11 @@ discrepancy, settle,       exact to one clock against the model          every s
 pull-in, hold duty,                                                      every ``fault_o`` rise (227, by
 heartbeat times                                                          cause) at the model's cycle
                                                                          (``make test``, bench brake_top)
-clock                      400 MHz on ASAP7, pre-placement timing with   met before placement: worst setup
-                           no negative slack                             slack +803.4 ps at WC on data pins
-                                                                         (``make timing-brake``); not
-                                                                         placed or routed
+clock                      400 MHz on ASAP7, pre-placement timing with   setup met before placement: worst
+                           no negative slack                             slack +803.4 ps at WC on data pins;
+                                                                         hold -10.0 ps at BC at one bus pin
+                                                                         with ideal clocks, before the
+                                                                         flow's hold repair (``make
+                                                                         timing-brake``); not placed or
+                                                                         routed
 ========================== ============================================= ==================================

@@ -73,8 +73,11 @@ CRC proof               bit-serial CRC equal to a behavioural CRC     equal for 
                                                                       bits: bounded check over every state
                                                                       of the harness (the snslink proofs
                                                                       of ``make formal``)
-clock                   400 MHz on ASAP7, no negative slack before    met before placement: worst setup
-                        placement (``make timing-snslink``)           slack +504.5 ps at WC on data pins
-                                                                      (``make timing-snslink``); not placed
-                                                                      or routed
+clock                   400 MHz on ASAP7, no negative slack before    setup met before placement: worst
+                        placement (``make timing-snslink``)           slack +504.5 ps at WC on data pins;
+                                                                      hold -10.0 ps at BC at one bus pin
+                                                                      with ideal clocks, before the flow's
+                                                                      hold repair (``make
+                                                                      timing-snslink``); not placed or
+                                                                      routed
 ======================= ============================================= =====================================

@@ -354,16 +354,17 @@ port class                     max (setup)  min (hold)  what the figures stand f
                                                         is re-timed there
 ============================== ============ =========== ======================================
 
+``rst_ni`` carries the synchronous inputs' maximum and minimum delays as
+well, so no port is left without them; the false path leaves no check
+that reads them.
+
 Hold is checked at every timed port path against those minimums: a bus
 input may change right at the clock edge, so the input paths must hold
 off the block's own clock insertion delay at the capturing flops (the
 flow's hold repair sees those paths), and an output may not change
 before the clock edge at its pin. ``miso_i`` and ``trig_i`` reach only
 their synchronizers' first flops, so no timed path starts at them. The
-figures below were taken before the minimums were set, when the one
-delay per port applied to hold as well (every port hold check then
-started about 1,000 ps positive), so their hold slacks come from paths
-inside the block, not from the ports.
+figures below give the hold of the port paths apart.
 
 Pre-placement timing at the slow corner (WC), default CFG, from ``make
 timing-snslink`` (the stock OpenROAD flow through floorplan, then the ten
@@ -381,8 +382,25 @@ next nine                                               ``reg_req_i`` to the err
                                                         miss counter, +728.3 to
                                                         +799.6 ps
 every check: WC setup                                   +474.7 ps
-every check: BC hold                                    +30.8 ps
+every check: BC hold                                    -10.0 ps, a port path (below)
+hold, input ports to flops (ideal clocks)               -18.9 ps at WC, -10.0 ps at BC,
+                                                        TNS the same: one flop pin,
+                                                        ``reg_req_i[49]`` to the bus
+                                                        response's ``rsp_valid_q``
+hold, flops to output ports (ideal clocks)              +80.3 ps at WC, +38.5 ps at BC
+                                                        (``cs_no``); all 143 outputs
+                                                        timed
+port delays                                             a minimum and a maximum on
+                                                        every port, ``rst_ni``
+                                                        excluded (false path)
 ======================================================= =============================
+
+Before the clock tree the clocks are ideal: the negative hold is a bus
+pin that changes at the clock edge and reaches its flop sooner than the
+flop's hold time. The stock flow repairs hold after building the clock
+tree, a step not yet run for snslink, so the figure says only that the
+repair has work to do: ``make timing-snslink`` fails on negative setup
+slack or a port without both delays, not on hold.
 
 The SDC's false paths from ``miso_i`` and ``trig_i`` name the first
 flop of each synchronizer; the constraint file stops the flow if

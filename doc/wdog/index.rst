@@ -88,10 +88,12 @@ structural CDC check          every flop with the other domain in its      ``mak
                               input cone is a synchronizer's first stage   see Verification
                               or a listed handshake-enable register; a
                               direct crossing on a copy fails the check
-clocks                        400 MHz bus and 50 MHz watchdog on ASAP7,    met before placement: worst setup
+clocks                        400 MHz bus and 50 MHz watchdog on ASAP7,    setup met before placement: worst
                               pre-placement timing with no negative slack  slack +974.3 ps at WC on data
                                                                            pins, crossings within their
-                                                                           2,500 ps bound
-                                                                           (``make timing-wdog``); not
-                                                                           placed or routed
+                                                                           2,500 ps bound; hold -10.0 ps
+                                                                           at BC at one bus pin with ideal
+                                                                           clocks, before the flow's hold
+                                                                           repair (``make timing-wdog``);
+                                                                           not placed or routed
 ============================= ============================================ ===================================

@@ -270,14 +270,15 @@ crossings                    max delay    hold not    every path between the two
                                                       between payload bits far below that
 ============================ ============ =========== ========================================
 
+``rst_ni`` and ``por_ni`` carry the synchronous inputs' maximum and minimum delays as
+well, so no port is left without them; the false path leaves no check
+that reads them.
+
 Hold is checked at every port against those minimums, each against its
 port's own clock: a bus input may change right at the clk_i edge, so the
 input paths must hold off the block's own clock insertion delay at the
 capturing flops (the flow's hold repair sees those paths), and an output
-may not change before its clock's edge at the pin. The figures in
-Verification were taken before the minimums were set, when the one delay
-per port applied to hold as well (every port hold check then started
-about 1,000 ps positive, 8,000 ps at ``rst_req_o``), so their hold
-slacks come from paths inside the block, not from the ports.
+may not change before its clock's edge at the pin. The pre-placement
+figures in Verification give the hold of these port paths apart.
 
 Pre-placement timing figures (``make timing-wdog``) are in Verification.

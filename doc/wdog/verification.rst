@@ -257,7 +257,19 @@ worst setup slack at WC, data pins                      +974.3 ps (1,487.0 ps
                                                         the command channel's
                                                         ``cmd_q``
 every check: WC setup                                   +974.3 ps
-every check: BC hold                                    +30.8 ps
+every check: BC hold                                    -10.0 ps, a port path (below)
+hold, input ports to flops (ideal clocks)               -18.9 ps at WC, -10.0 ps at BC,
+                                                        TNS the same: one flop pin,
+                                                        ``reg_req_i[49]`` to the bus
+                                                        response's ``rsp_valid_q``
+hold, flops to output ports (ideal clocks)              +80.3 ps at WC, +38.5 ps at BC
+                                                        (``irq_o``); 33 of 36 outputs
+                                                        timed, the other 3 are tied-low
+                                                        read-data bits
+port delays                                             a minimum and a maximum on
+                                                        every port, ``rst_ni`` and
+                                                        ``por_ni`` excluded (false
+                                                        paths)
 crossings, both ways (bound 2,500 ps)                   within the every-check figure
                                                         above (an earlier hand query
                                                         gave +2,311 ps each way)
@@ -265,10 +277,16 @@ hold between the clocks                                 not checked (no path, by
                                                         SDC)
 ======================================================= =============================
 
-The table is from ``make timing-wdog`` on the RTL as it stands. The
-crossings are timed paths of the SDC (``set_max_delay``), so the
-every-check figure bounds them; the +2,311 ps per direction came from a
-``report_checks`` between the two clocks on an earlier floorplan, before
-the reset-crossing gate, the doubled enable and the lock-while-busy rule,
-and was not repeated. Not run: placement, clock tree, routing and sign-off
-at both corners.
+The table is from ``make timing-wdog`` on the RTL as it stands, with the
+SDC's minimum delays (0 ps at every port). Before the clock tree the
+clocks are ideal: the negative hold is a bus pin that changes at the
+clock edge and reaches its flop sooner than the flop's hold time. The
+stock flow repairs hold after building the clock tree, a step not run
+for wdog, so the figure says only that the repair has work to do: ``make
+timing-wdog`` fails on negative setup slack or a port without both
+delays, not on hold. The crossings are timed paths of the SDC
+(``set_max_delay``), so the every-check figure bounds them; the +2,311 ps
+per direction came from a ``report_checks`` between the two clocks on an
+earlier floorplan, before the reset-crossing gate, the doubled enable and
+the lock-while-busy rule, and was not repeated. Not run: placement, clock
+tree, routing and sign-off at both corners.
