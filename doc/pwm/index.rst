@@ -77,8 +77,8 @@ path                    pin is sampled high (filter length 0; the     over 542 m
 trip, asynchronous      pins off with no clock edge                   4 of 4 with the clock stopped in
 path                                                                  each directed run (``make test``,
                                                                       benches pwm_top and pwm_top_wide);
-                                                                      routed pin to pin 193.9 ps at WC and
-                                                                      89.0 ps at BC, bound 1,000 ps
+                                                                      routed pin to pin 195.0 ps at WC and
+                                                                      90.0 ps at BC, bound 1,000 ps
                                                                       (``make pnr-pwm``)
 shoot-through           high and low side never on together: an       0 cycles with both on in every run
                         assertion in every cycle of every test and    of both CFGs (``make test``);
@@ -92,12 +92,14 @@ coverage                90% of lines and branches, every exclusion    lines 335 
 mutants                 20 one-line faults, each killed or, at most   19 killed, 1 waived as equivalent
                         2, waived as equivalent with a reason         (proved by eqy), 0 survived
                                                                       (``make mutants``)
-clock                   400 MHz on ASAP7 at both corners, routed, no  met after routing: 5,429 nets
-                        DRC, no negative setup or hold slack          routed, 0 router DRC violations,
-                                                                      worst setup slack +647.6 ps at WC
-                                                                      and +911.0 ps at BC, worst hold
-                                                                      slack +59.4 ps at WC and +26.2 ps
-                                                                      at BC; 5,773 cells, 709.5 um2
+clock                   400 MHz on ASAP7 at both corners, routed, no  met after routing, with a minimum
+                        DRC, no negative setup or hold slack          delay on every port: 5,648 nets
+                                                                      routed, 0 router DRC violations,
+                                                                      worst setup slack +589.0 ps at WC
+                                                                      and +910.3 ps at BC, worst hold
+                                                                      slack +36.8 ps at WC and +8.3 ps
+                                                                      at BC (input-port paths); 5,992
+                                                                      cells, 725.4 um2
                                                                       (``make pnr-pwm``)
 netlist                 the flow's netlist passes a top-level test    replay of a pwm_top run: 184,236
                         and starts from X with every output known     pin compares, 0 differences; from

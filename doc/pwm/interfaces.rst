@@ -170,6 +170,10 @@ port class                   max (setup)  min (hold)  what the figures stand for
                                                       is re-timed there
 ============================ ============ =========== ========================================
 
+``rst_ni`` carries the synchronous inputs' maximum and minimum delays as
+well, so no port is left without them; the false path leaves no check
+that reads them.
+
 Hold is checked at every timed port path against those minimums: an
 input may change right at the clock edge, so the bus input paths must
 hold off the block's own clock insertion delay at the capturing flops
@@ -199,14 +203,19 @@ every check: BC hold                                    +30.8 ps
 ======================================================= =============================
 
 Routed (``make pnr-pwm``, through detailed route and the flow's final
-report, both corners with extracted parasitics): 5,773 cells, 709.5 um2,
-48.8% utilisation; every one of 5,429 nets routed with 0 router DRC
-violations; worst setup slack +647.6 ps at WC and +911.0 ps at BC, worst
-hold slack +59.4 ps at WC and +26.2 ps at BC, TNS 0.
+report, both corners with extracted parasitics, a minimum and a maximum
+delay on every port): 5,992 cells, 725.4 um2, 49.9% utilisation; every
+one of 5,648 nets routed with 0 router DRC violations; worst setup slack
++589.0 ps at WC and +910.3 ps at BC, worst hold slack +36.8 ps at WC and
++8.3 ps at BC, TNS 0. The port paths, reported apart: input ports to
+flops, worst hold slack +36.8 ps at WC and +8.3 ps at BC (``reg_req_i``
+bits; 546 flop pins), the block's worst hold paths, which the flow's
+hold repair now sees; flops to output ports +253.8 ps at WC and
++125.0 ps at BC (44 of 44 output ports).
 
 The asynchronous trip gate, routed (``make pnr-pwm``, which reads the
 bound from the flow's SDC and times every trip pin to PWM pin path with
-the extracted parasitics): worst 193.9 ps at WC and 89.0 ps at BC, pin to
+the extracted parasitics): worst 195.0 ps at WC and 90.0 ps at BC, pin to
 pin, against its 1,000 ps bound (Verification, Asynchronous trip gate).
 Before placement a hand run of the stock flow had measured 91.98 ps at
 WC; the routed path adds buffers and wire delay.

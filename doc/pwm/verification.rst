@@ -550,9 +550,11 @@ Asynchronous trip gate: routed delay
 routed database: OpenSTA with the flow's extracted parasitics, both
 corners, every path from a ``trip_i`` pin to a ``pwm_hi_o`` or
 ``pwm_lo_o`` pin (no clock on the way). The bound is read from the
-flow's SDC: the ``set_max_delay`` of those paths less the clock-relative
-output delay the PWM pins also carry, which STA subtracts from it
-(Interfaces, Timing). It fails when a corner's worst path exceeds the
+flow's SDC: the ``set_max_delay`` of those paths less the PWM pins'
+maximum output delay, which STA subtracts from it, and less the trip
+pins' maximum input delay, which STA adds to the path's arrival; the
+measured delay is the arrival less that input delay (Interfaces,
+Timing). It fails when a corner's worst path exceeds the
 bound, when a PWM pin has no timed path from a trip pin, or when the
 bound or the paths cannot be read.
 
@@ -561,12 +563,14 @@ On the routed layout of the default CFG (``make pnr-pwm``):
 ====== ============ ================================== ======== ============
 corner worst delay  worst path                         bound    slack
 ====== ============ ================================== ======== ============
-WC     193.9 ps     ``trip_i[0]`` to ``pwm_hi_o[2]``   1,000 ps +806.1 ps
-BC     89.0 ps      ``trip_i[0]`` to ``pwm_hi_o[2]``   1,000 ps +911.0 ps
+WC     195.0 ps     ``trip_i[0]`` to ``pwm_lo_o[2]``   1,000 ps +805.0 ps
+BC     90.0 ps      ``trip_i[0]`` to ``pwm_lo_o[2]``   1,000 ps +910.0 ps
 ====== ============ ================================== ======== ============
 
-All six PWM pins have a timed path from the trip pins (191.1 to 193.9 ps at
-WC, 87.5 to 89.0 ps at BC). The worst path passes five cells: the input
+All six PWM pins have a timed path from the trip pins. The figures are of
+the layout with a minimum delay on every port; on the layout before it
+the worst paths were 193.9 ps at WC and 89.0 ps at BC and passed five
+cells: the input
 buffer, the AND-OR of the trip pins with ``ASYNC_EN``, a buffer the
 placer added, the gate of the output register (a NOR2) and the output
 buffer.

@@ -71,11 +71,12 @@ glitches counted                                none shorter than N x P clocks s
 missed or extra counts over the random runs     0 / 0                          see the verification page
 position, captures and velocity against the     equal in every cycle they are  see the verification page
 model                                           read
-clock                                           400 MHz on ASAP7 at both       met after routing: worst setup
-                                                corners                        slack +691.8 ps at WC, worst
-                                                                               hold slack +28.0 ps at BC, no
-                                                                               DRC violation
-                                                                               (``make pnr-qei``)
+clock                                           400 MHz on ASAP7 at both       met after routing, with a
+                                                corners                        minimum delay on every port:
+                                                                               worst setup slack +654.9 ps at
+                                                                               WC, worst hold slack +6.8 ps at
+                                                                               BC (an input-port path), no DRC
+                                                                               violation (``make pnr-qei``)
 line and branch coverage                        90% per file and in total      100.0% of 324 lines and of 359
                                                                                branches (``make
                                                                                coverage-qei``)

@@ -299,6 +299,10 @@ rst_ni            false path               reaches only the clear pins of the re
                                            by the synchronizer
 ================= ============ =========== =============================================
 
+``rst_ni`` carries the synchronous inputs' maximum and minimum delays as
+well, so no port is left without them; the false path leaves no check
+that reads them.
+
 Hold is checked at every port against those minimums: an input may
 change right at the clock edge, so the input paths, the encoder lines'
 included, must hold off the block's own clock insertion delay at the
@@ -307,7 +311,8 @@ may not change before the clock edge at its pin. The figures under
 Measured were taken before the minimums were set, when the one delay per
 port applied to hold as well (every port hold check then started about
 1,000 ps positive), so their hold slacks come from paths inside the
-block, not from the ports.
+block, not from the ports; the ``make pnr-qei`` figures below are from a
+layout with the minimums.
 
 Before placement the flow's resets are unbuffered, so the figures below
 time data pins only.
@@ -324,9 +329,14 @@ checks of that run, recovery and removal
 included: WC setup +499.1 ps (the unbuffered reset net), BC hold
 +30.8 ps.
 
-``make pnr-qei`` (the stock flow through detailed route, with the same
-constraints, on the RTL as it stands with this page): 4,924 cells,
-610.2 um2, utilisation 49.2%; worst setup slack +691.8 ps at WC and
-+1,143.7 ps at BC, worst hold slack +62.5 ps at WC and +28.0 ps at BC, no
-negative slack (WNS and TNS 0 at both corners); 4,619 nets routed, none
-unrouted, no detailed-router DRC violation.
+``make pnr-qei`` (the stock flow through detailed route, with a minimum
+and a maximum delay on every port, on the RTL as it stands with this
+page): 5,198 cells, 630.2 um2, utilisation 50.8%; worst setup slack
++654.9 ps at WC and +1,123.5 ps at BC, worst hold slack +32.0 ps at WC
+and +6.8 ps at BC, no negative slack (WNS and TNS 0 at both corners);
+4,893 nets routed, none unrouted, no detailed-router DRC violation. The
+port paths, reported apart: input ports to flops, worst hold slack
++32.0 ps at WC and +6.8 ps at BC (both at a ``reg_req_i`` address bit;
+288 flop pins), the block's worst hold paths, which the flow's hold
+repair now sees; flops to output ports +246.0 ps at WC and +120.7 ps at
+BC (36 of 36 output ports).
