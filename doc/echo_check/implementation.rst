@@ -99,6 +99,10 @@ reset             ``rst_ni``                          false path   see Exception
 clock             ``clk_i``                           2,500 ps
 ================= =================================== ============ ====================================
 
+``rst_ni`` carries the synchronous inputs' maximum and minimum delays as
+well, so no port is left without them; the false path leaves no check
+that reads them.
+
 Hold is therefore checked at every port but the reset: an input may
 change right at the clock edge, so the input paths alone must hold off
 the block's own clock insertion delay, and the flow's hold repair sees
@@ -275,6 +279,52 @@ The margin at WC is thin (43 ps of 2,500). Should a later change miss,
 the next fix is the option not taken so far: the checker's next PC from
 the retire slot's zero flag (equal to its own whenever they agree, and
 compared anyway), which takes the ALU off the PC path.
+
+With a minimum delay on every port (attempt 3)
+----------------------------------------------
+
+``make pnr`` on the RTL with one reset synchronizer and the SDC with a
+minimum and a maximum delay on every port (but ``rst_ni``, which then had
+none; its every path is false). With input minimums of 0 ps the flow's
+hold repair after the clock tree found 4,221 endpoints short of hold,
+most of them the 4,096 program-bank flops that ``prog_req_i`` reaches
+through the write path, and inserted 3,047 hold buffers; the layout grew
+by about 2,900 cells and the router needed twelve passes (21,608
+violations after the first, 0 after the last). Worst setup slack at WC:
++128.5 ps after detailed placement, +100.2 ps after the clock tree,
++14.9 ps after global route and its repair.
+
+================================= ===========================================
+figure                            value
+================================= ===========================================
+cells                             34,625
+cell area                         4,871.4 um2
+utilisation                       49.5 %
+WC setup                          worst slack -3.3 ps, TNS -9.5 ps: NOT MET
+                                  (checker PC ``u_shadow.imem_addr_o`` through
+                                  the store read and the checker's ALU to
+                                  ``u_out.commit_q``)
+WC hold                           worst slack +59.3 ps, WNS 0, TNS 0
+BC setup                          worst slack +905.7 ps, WNS 0, TNS 0
+BC hold                           worst slack +25.3 ps, WNS 0, TNS 0
+input ports to flops, hold        +148.2 ps at WC, +38.6 ps at BC (4,251 flop
+                                  pins)
+flops to output ports, hold       +355.7 ps at WC, +195.5 ps at BC (135 of 135
+                                  output ports)
+routed nets                       33,260, none unrouted
+detailed router DRC violations    0
+================================= ===========================================
+
+So ``make pnr`` fails on this layout, by 3.3 ps of setup at WC on the
+path the margin above warned of; hold is met everywhere, the port paths
+included. It is one attempt; the fix named above (the checker's next PC
+from the retire slot's zero flag), or a registered program-write input
+that keeps the hold buffers off the 4,096 bank flops, is the next.
+The flow's netlist of this run keeps every redundant flop (below) and
+passes the netlist tests (replay: 100,195 pin compares, 0 differences;
+from unknown values every output known) (``make netlist-echo_check`` on that netlist,
+run on its own because the flow report's verdict stops ``make pnr``
+before them).
 
 Redundancy in the flow's netlist
 ================================

@@ -29,7 +29,9 @@ the primitives in `rtl/common/` and nothing with echo_check:
 | snslink | SPI sensor link with delay compensation, start-bit wait and bit-serial CRC | [doc/snslink/](doc/snslink/index.rst) |
 
 echo_check, qei and pwm are released as version 1.0 (layout and netlist
-tests included); wdog, brake and snslink are built and verified before
+tests included; echo_check's latest layout, the first with a minimum
+delay on every port, misses WC setup by 3.3 ps: Known issues); wdog,
+brake and snslink are built and verified before
 layout: their layouts come with their releases.
 
 ## Layout
@@ -86,8 +88,9 @@ step failed.
 ## echo_check
 
 Version 1.0: every feature of the specification is built, and the
-requirement's targets, `make pnr`, coverage, the proofs and the mutants
-pass (figures below).
+requirement's targets, coverage, the proofs and the mutants pass; `make
+pnr` does not: its latest layout misses 400 MHz at WC by 3.3 ps (figures
+below, Known issues).
 
 ### Ports
 
@@ -118,7 +121,7 @@ that measured it.
 | cycles to the n-th retirement | exactly n + fill latency (3) + 4 per taken branch | exact on every retirement: 112,034 retirements over the 8 random top-level runs (`make test`, bench echo_check_top), and every retirement of the 10 ec_pipe runs (`make test`, bench ec_pipe) |
 | cfg_ack_o after cfg_req_i | within 6 cycles | worst 6 cycles over 1,583 switches in the 8 random top-level runs (`make test`, bench echo_check_top) and over every switch of the ec_switch_ctrl unit bench (`make test`) |
 | single-bit upsets masked or flagged | at least 99% of 2,000, misses printed | 2,000 of 2,000 (100.00%), 0 misses, 22 of the masked latent; a focused run of 1,800 upsets on the rarely drawn windows (bank selects in a switch, switch copies, fault flops) has no miss (`make test`, bench echo_check_upset) |
-| clock | 400 MHz on ASAP7, slow and fast corners, routed, no DRC, no negative setup or hold slack | met on the landed RTL: every one of 30,308 nets routed, 0 router DRC violations, worst setup slack +43.3 ps at WC and +1,104.6 ps at BC, worst hold slack +63.0 ps at WC and +26.6 ps at BC, TNS 0; 31,698 cells, 4,640.2 um2, 46.7% utilisation (`make pnr`); the flow's netlist keeps every redundant flop and passes the replay and start-from-unknown tests (`make pnr`) |
+| clock | 400 MHz on ASAP7, slow and fast corners, routed, no DRC, no negative setup or hold slack | NOT MET at WC setup by 3.3 ps (TNS -9.5 ps) on the layout with a minimum and a maximum delay on every port: every one of 33,260 nets routed, 0 router DRC violations, worst setup slack -3.3 ps at WC (checker PC through the store read and the checker's ALU to the commit registers) and +905.7 ps at BC, worst hold slack +59.3 ps at WC and +25.3 ps at BC (input ports to flops +148.2 and +38.6 ps, flops to output ports +355.7 and +195.5 ps); 34,625 cells (3,047 of them hold buffers, mostly on the program-write path), 4,871.4 um2, 49.5% utilisation (`make pnr`); the flow's netlist keeps every redundant flop (`make pnr`) and passes the replay (100,195 pin compares, 0 differences) and start-from-unknown tests (`make netlist-echo_check`); the layout before the port minimums met it with +43.3 ps |
 
 ### What works now
 
@@ -199,7 +202,7 @@ with write-one-to-clear status and an interrupt. Specification:
 | decoder and counter | no count without a filtered edge, at most one step a cycle, wrap both ways, phase errors never count | proved by k-induction with the filter's outputs free (`make formal`, qei_count_prove); every cover reached (qei_count_cover) |
 | coverage | 90% of lines and branches per file and in total; the test plan's cover points | lines 324 of 324, branches 359 of 359 of rtl/qei; 57 of 57 covergroup bins (`make coverage`) |
 | mutants | 20 one-line faults, at most 2 waived | 20 of 20 killed (`make mutants`) |
-| clock | 400 MHz on ASAP7, slow and fast corners, routed, no DRC, no negative setup or hold slack | met: 4,619 nets routed, 0 router DRC violations, worst setup slack +691.8 ps at WC and +1,143.7 ps at BC, worst hold slack +62.5 ps at WC and +28.0 ps at BC; 4,924 cells, 610.2 um2, 49.2% utilisation (`make pnr-qei`) |
+| clock | 400 MHz on ASAP7, slow and fast corners, routed, no DRC, no negative setup or hold slack | met, with a minimum and a maximum delay on every port: 4,893 nets routed, 0 router DRC violations, worst setup slack +654.9 ps at WC and +1,123.5 ps at BC, worst hold slack +32.0 ps at WC and +6.8 ps at BC (input ports to flops, the worst hold paths; flops to output ports +246.0 and +120.7 ps); 5,198 cells, 630.2 um2, 50.8% utilisation (`make pnr-qei`) |
 | netlist | the flow's netlist passes a top-level test and starts from X with every output known | replay of a qei_top run: 94,293 pin compares, 0 differences; from unknown values in Icarus every output known from reset (`make pnr-qei`) |
 
 ## pwm
@@ -218,11 +221,11 @@ software force and ADC start-of-conversion events. Specification:
 |---|---|---|
 | duty and dead time | exact to one clock against the model in every cycle | pins equal to the model in all 1,404,559 cycles of the default CFG's runs (bench pwm_top) and all 1,626,587 of the widest proved CFG's (bench pwm_top_wide) (`make test`); time base, dead band and interlock equal to their models in every cycle of their unit benches (`make test`) |
 | trip, synchronized path | outputs off in at most 3 clocks | worst 3 clocks beyond the trip filter's own length over 542 measured trips (`make test`, benches pwm_top and pwm_top_wide) |
-| trip, asynchronous path | outputs off with no clock edge | 4 of 4 with the clock stopped in each directed run (`make test`); routed pin to pin worst 193.9 ps at WC and 89.0 ps at BC against the SDC's 1,000 ps bound (`make pnr-pwm`) |
+| trip, asynchronous path | outputs off with no clock edge | 4 of 4 with the clock stopped in each directed run (`make test`); routed pin to pin worst 195.0 ps at WC and 90.0 ps at BC against the SDC's 1,000 ps bound (`make pnr-pwm`) |
 | shoot-through | high and low side never on together, by assertion in every cycle of every test and by proof | 0 cycles with both sides on, and 0 with a side on within the minimum dead time, in every run of both CFGs (`make test`); proved by k-induction for any register contents and inputs, for the interlock alone and for the whole block at the default and the widest CFG (`make formal`, the pwm_*_prove runs) |
 | coverage | 90% of lines and branches per file and in total; the test plan's cover points | lines 335 of 335, branches 503 of 503 of rtl/pwm; 180 of 180 covergroup bins (`make coverage`) |
 | mutants | 20 one-line faults, at most 2 waived | 19 killed, 1 waived as equivalent (a default assignment every path overwrites; proved by eqy), 0 survived (`make mutants`) |
-| clock | 400 MHz on ASAP7, slow and fast corners, routed, no DRC, no negative setup or hold slack | met: 5,429 nets routed, 0 router DRC violations, worst setup slack +647.6 ps at WC and +911.0 ps at BC, worst hold slack +59.4 ps at WC and +26.2 ps at BC; 5,773 cells, 709.5 um2, 48.8% utilisation (`make pnr-pwm`) |
+| clock | 400 MHz on ASAP7, slow and fast corners, routed, no DRC, no negative setup or hold slack | met, with a minimum and a maximum delay on every port: 5,648 nets routed, 0 router DRC violations, worst setup slack +589.0 ps at WC and +910.3 ps at BC, worst hold slack +36.8 ps at WC and +8.3 ps at BC (input ports to flops, the worst hold paths; flops to output ports +253.8 and +125.0 ps); 5,992 cells, 725.4 um2, 49.9% utilisation (`make pnr-pwm`) |
 | netlist | the flow's netlist passes a top-level test and starts from X with every output known | replay of a pwm_top run: 184,236 pin compares, 0 differences; from unknown values in Icarus every side off at the asynchronous reset and every output known (`make pnr-pwm`) |
 
 ## wdog
@@ -245,7 +248,7 @@ Specification: [doc/wdog/](doc/wdog/index.rst).
 | service crossing | at most 4 watchdog clocks | worst 3 over 5,175 services (`make test`, bench wdog_top); 3 for every command of the unit bench (bench wdog_cmd_cdc) |
 | counter readback | never torn | 0 torn of 49,508 COUNT reads, none older than the specification's bound (`make test`, bench wdog_top) |
 | structural CDC check | every flop with the other domain in its input cone is a synchronizer's first stage or a listed handshake-enable register; a direct crossing fails | passes on the design (229 bus and 332 watchdog flops; 29 and 125 of them see the other domain, all allowed) (`make elab`, elab-wdog-cdc); each of 14 deliberate crossings on copies fails it |
-| clocks | 400 MHz bus and 50 MHz watchdog clock on ASAP7, no negative slack before placement | worst setup slack +974.3 ps at WC on data pins, every check (crossings' 2,500 ps bounds included) +974.3 ps, BC hold +30.8 ps (`make timing-wdog`); not placed or routed |
+| clocks | 400 MHz bus and 50 MHz watchdog clock on ASAP7, no negative slack before placement | worst setup slack +974.3 ps at WC on data pins, every check (crossings' 2,500 ps bounds included) +974.3 ps, BC hold -10.0 ps at one bus input pin with ideal clocks, before the flow's hold repair, so not met for hold (`make timing-wdog`); not placed or routed |
 
 Also in `make test`: unit benches of the counter pair, the key and window
 logic and both crossings (ratios 1:20 to 20:1, phase sweeps); the top
@@ -276,7 +279,7 @@ switch. Specification: [doc/brake/](doc/brake/index.rst).
 | no release without both commands | asserted every cycle of every test; proved by k-induction for any register contents and inputs | 0 of 1,286,560 cycles (`make test`, bench brake_top); proved (`make formal`, brake_safety_prove and brake_safety_prove_small) |
 | one upset never energizes the coil uncommanded | zero cycles with both switches on while a command asks for engage, over every flop bit at several points or 2,000 draws; a proof where the solver manages | 0 of 6,048 upsets, every one of 756 flop bits at 8 workload points (`make test`, bench brake_upset); proved with one free single-bit upset of any of the block's 71 registers at any cycle (`make formal`, brake_oneflip_prove and _small, RTL level), and per channel with its own and every shared flop free (brake_upset_a_prove, brake_upset_b_prove) |
 | discrepancy, settle, pull-in, hold duty, heartbeat times | exact to one clock against the model | every switch edge (3,220) and every `fault_o` rise (227) at the model's cycle (`make test`, bench brake_top) |
-| clock | 400 MHz on ASAP7, no negative slack before placement | worst setup slack +803.4 ps at WC on data pins (`make timing-brake`); not placed or routed |
+| clock | 400 MHz on ASAP7, no negative slack before placement | worst setup slack +803.4 ps at WC on data pins; BC hold -10.0 ps at one bus input pin with ideal clocks, before the flow's hold repair, so not met for hold (`make timing-brake`); not placed or routed |
 
 ## snslink
 
@@ -298,18 +301,19 @@ Specification: [doc/snslink/](doc/snslink/index.rst).
 | frame timing | setup, bits, hold, gap exact to one clock against the model in every mode | SCK, CS and MOSI equal to the model in 4,093,685 of 4,093,685 cycles, 4,348 frames and 4,295 gaps timed with 0 mismatches (`make test`, bench snslink_top); 1,949,124 cycles of the timing unit, 0 mismatches (bench snslink_timing) |
 | corrupted frames | every one flagged in the random tests, no clean frame flagged | 1,425 of 1,425 corrupted frames flagged (bit flips, stuck MISO, no answer, missing and late start bit, sensor error bits), 0 of 2,762 clean frames flagged (`make test`, bench snslink_top) |
 | CRC proof | the bit-serial CRC equals a behavioural CRC for every width and polynomial, frames up to 64 bits | equal for every width 3 to 16, polynomial, initial value, final XOR, reflection and message of 0 to 64 bits: a bounded check of depth 66 that covers every state of the harness (`make formal`, snslink_crc_equiv_load and snslink_crc_equiv_load_bit), and idle cycles change nothing (k-induction, snslink_crc_hold_prove) |
-| clock | 400 MHz on ASAP7, no negative slack before placement | worst setup slack +504.5 ps at WC on data pins, every check +474.7 ps, BC hold +30.8 ps (`make timing-snslink`); not placed or routed |
+| clock | 400 MHz on ASAP7, no negative slack before placement | worst setup slack +504.5 ps at WC on data pins, every check +474.7 ps, BC hold -10.0 ps at one bus input pin with ideal clocks, before the flow's hold repair, so not met for hold (`make timing-snslink`); not placed or routed |
 
 ## Known issues
 
 | item | reason |
 |---|---|
-| The 400 MHz margin at WC is thin | +43.3 ps of 2,500 ps after routing (`make pnr`); should a change miss, the next fix is the checker's next PC from the retire slot's zero flag (specification, Implementation) |
+| echo_check misses 400 MHz at WC by 3.3 ps after routing | one layout with the port minimums (`make pnr`): the hold repair put 3,047 buffers on the paths from `prog_req_i` into the 4,096 program-bank flops, and the checker's PC path to the commit registers, +43.3 ps before, ended at -3.3 ps (TNS -9.5 ps); hold is met at both corners; the next attempt is the checker's next PC from the retire slot's zero flag, or a registered program-write input (specification, Implementation) |
 | wdog, brake and snslink have no layout, no netlist tests, no coverage or mutant figures | they are built and verified up to timing before placement (`make timing-<block>`); layout, netlist tests, coverage and mutants come with their releases, so `make pnr-<block>` fails for them at the netlist step; brake's counters saturate at 2^28 - 1 clocks, which no run reaches, so its coverage needs an exclusion or a deposit bench first |
 | echo_check 1.1 (program-store ECC, input-operand parity, diagnostics bus, comparator self-test, error forcing, program signature) is not built | release 1.0 leaves the program store and the forwarded input operands uncovered, as its specification documents |
 | Verilator 5.052's `randomize()` with `dist` constraints depends on `+verilator+seed` as well as the object's seed | the same build and run line reproduce, but a random top-level run's stimulus can shift when the RTL changes (seed 3 of the top bench went from 6,348 to 6,203 retirements with the commit stage) |
 | Concurrent assertions see reset only at clock edges | the two reset synchronizers (`ec_rst_sync`, `cmn_rst_sync`) track a raw reset between edges with a flag the reset sets at once; every other assertion is disabled by a synchronized reset, which stays low through the next edge after any pulse, or checks only states the reset forces (a future look-back deeper than the synchronizer's two stages under a synchronized reset could misfire after a pulse); pulses between edges are exercised in the cmn_rst_sync, ec_rst_sync, ec_out_ports and pwm_interlock benches and the reset_glitch cases of every top bench (por_glitch too for wdog); the companion top benches' models take a reset only at an edge, so those cases bring the model in line themselves |
 | Verilator ignores the scope of `$assertoff` | the top bench's deliberate upsets turn all assertions off for the one edge after each flip |
+| wdog, brake and snslink: hold is negative before placement | with a 0 ps minimum delay on the bus inputs and ideal clocks, one bus pin reaches its flop 10.0 ps sooner than the flop's hold time at BC (`make timing-<block>`); the stock flow repairs hold after the clock tree, which `make timing-<block>` does not reach, as the layouts of qei and pwm show (their input paths end at +6.8 and +8.3 ps at BC) |
 | `ec_rst_sync`'s release assertion counts exactly two edges | a first stage that resolves late is legal in silicon but not in simulation; the top bench's reset_late_release forces it and turns all assertions off for the two edges around it (Verilator ignores `$assertoff`'s scope), so the write path is checked there by the bench's store and retirement checks alone |
 | pwm's and brake's asynchronous pins are false-pathed to every register | `set_false_path -from <pins> -to [all_registers]` is wider than the first synchronizer flops it is for: a future direct use of such a pin in clocked logic would go untimed without a warning (snslink names the flops and stops the flow if they are missing) |
 | The ec_pipe bench never has a load meet a taken branch in BR | the switch's drain guarantees BR is empty at a load, so the load-over-redirect priority is not exercised |
