@@ -107,8 +107,8 @@ Hold is therefore checked at every port but the reset: an input may
 change right at the clock edge, so the input paths alone must hold off
 the block's own clock insertion delay, and the flow's hold repair sees
 those paths. The
-figures under Timing before the fix and Layout below were taken before
-the minimums were set, when the one delay per port applied to hold as
+figures under Timing before the fix and those of attempts 1 and 2 under
+Layout below were taken before the minimums were set, when the one delay per port applied to hold as
 well (every port hold check then started about 1,000 ps positive), so
 their hold slacks come from paths inside the block, not from the ports.
 

@@ -180,10 +180,12 @@ hold off the block's own clock insertion delay at the capturing flops
 (the flow's hold repair sees those paths), and an output may not change
 before the clock edge at its pin. The trip and sync pins have no timed
 path into a flop; on the trip gate the hold check is the gate's own
-delay against the two 0 ps minimums. The figures below were taken before
-the minimums were set, when the one delay per port applied to hold as
-well (every port hold check then started about 1,000 ps positive), so
-their hold slacks come from paths inside the block, not from the ports.
+delay against the two 0 ps minimums. The pre-placement figures below
+were taken before the minimums were set, when the one delay per port
+applied to hold as well (every port hold check then started about
+1,000 ps positive), so their hold slacks come from paths inside the
+block, not from the ports; the routed figures are from a layout with the
+minimums.
 
 Pre-placement timing at the slow corner (WC), default CFG (3 channels, 2
 trip inputs), from ``make timing-pwm`` (the stock OpenROAD flow through
