@@ -368,7 +368,8 @@ hold, flops to output ports (ideal clocks)              +80.3 ps at WC, +38.5 ps
                                                         read-data bits
 port delays                                             a minimum and a maximum on
                                                         every port, ``rst_ni``
-                                                        excluded (false path)
+                                                        included (its false path
+                                                        leaves them unused)
 cells after synthesis                                   6,529, of them 751 flops
 ======================================================= =============================
 

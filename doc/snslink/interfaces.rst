@@ -392,7 +392,8 @@ hold, flops to output ports (ideal clocks)              +80.3 ps at WC, +38.5 ps
                                                         timed
 port delays                                             a minimum and a maximum on
                                                         every port, ``rst_ni``
-                                                        excluded (false path)
+                                                        included (its false path
+                                                        leaves them unused)
 ======================================================= =============================
 
 Before the clock tree the clocks are ideal: the negative hold is a bus

@@ -268,8 +268,9 @@ hold, flops to output ports (ideal clocks)              +80.3 ps at WC, +38.5 ps
                                                         read-data bits
 port delays                                             a minimum and a maximum on
                                                         every port, ``rst_ni`` and
-                                                        ``por_ni`` excluded (false
-                                                        paths)
+                                                        ``por_ni`` included (their
+                                                        false paths leave them
+                                                        unused)
 crossings, both ways (bound 2,500 ps)                   within the every-check figure
                                                         above (an earlier hand query
                                                         gave +2,311 ps each way)
