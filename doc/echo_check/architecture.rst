@@ -33,7 +33,8 @@ Two machines share one program store and one input sample::
 
                       +-----------------------------+
    prog_req_i ------->| ec_prog_store               |---> prog_err_o
-    (masked by ready) | 2 banks x 64 x 32, guard    |
+    (masked by ready) | guard, write register,      |
+                      | 2 banks x 64 x 32           |
                       +--port A--------------port B-+
                            |                  |
    in_i --> input  ------> v                  v
@@ -65,7 +66,7 @@ unit           role
 ec_pkg         widths, address map, instruction fields, ALU codes, structs
 ec_alu         the sixteen ALU functions; combinational; one per machine
 ec_regarray    flop array wrapper: program banks and both register files
-ec_prog_store  two program banks, read ports A and B, write guard
+ec_prog_store  two program banks, read ports A and B, write guard and register
 ec_vpc         the restated virtual PC; combinational
 ec_pipe        the pipelined engine (sy-I)
 ec_shadow      the checker, the unpipelined specification machine (sy-S)
@@ -384,8 +385,46 @@ Two combinational read ports: A for the pipeline at (its bank, its pc), B
 for the checker at (its bank, its PC). Each machine holds its own bank
 select, so an upset in one is a mismatch.
 
-One write port, ``prog_req_i`` (valid, bank, address, data), written at
-the end of the cycle in which valid is high.
+One write port, ``prog_req_i`` (valid, bank, address, data). The guard
+below judges the request in the cycle it is presented; an accepted write
+is taken into a write register at the end of that cycle and lands in its
+bank at the end of the next::
+
+   cycle c:     prog_req_i valid --> guard --> accepted: write register
+                                          \--> dropped:  prog_err_o in c + 1
+   cycle c + 1: write register --> second check --> bank word, end of c + 1
+
+The write register keeps the pins off the 4,096 bank flops: with a pin
+wired to every bank flop through the write decode, a pin that may change
+right at the clock edge (an input minimum delay of 0 ps) is a hold check
+at each bank flop against the clock tree's insertion delay, and the
+layout's hold repair buffered thousands of them (Implementation). From
+the register, the write path is an internal flop-to-flop path.
+
+The write register has no reset, like the arrays it feeds. A write
+accepted in the cycle before a reset asserts therefore still lands, at
+the first edge in reset, as it landed one edge earlier without the
+register; with a reset on the register it would be lost without
+``prog_err_o``. In reset the top level masks every request, so from the
+first edge in reset on the register is empty, and every release finds
+it empty whatever its value at power-up. Its valid bit is the one
+control flop of the block without a reset, for that reason.
+
+The extra edge is invisible at the pins: the bank an accepted write goes
+to is neither run by a machine nor pending, and a bank becomes active
+only through the load of a switch that has been pending for five cycles,
+so no machine reads the word in the cycle it waits in the register.
+
+Second check. At the write edge the registered write is checked again:
+it is dropped, and ``prog_err_o`` pulses in the next cycle, when its bank
+is the bank of either machine once started, or when a switch was already
+pending when the write was judged and its bank is that switch's bank.
+Without an upset this never happens (a switch's bank and the machines'
+banks do not change between judgement and write; the guard proof shows
+it), so the check changes nothing in operation. It keeps one upset in the
+write register's bank bit from steering an accepted word into a bank the
+guard protects. A write judged in cycle 0 of a switch to the bank being
+switched to was accepted with no switch pending, and lands.
 
 Write guard
 -----------
@@ -519,7 +558,7 @@ Upset policy
 ============
 
 The population is every flop that synthesis finds, except the program
-store arrays, the input sample and the in-operand fields of the pipeline
+store (its arrays and its write register), the input sample and the in-operand fields of the pipeline
 slots. Every other bit is covered:
 
 * state that decides what both machines do is held once per machine and
@@ -538,6 +577,9 @@ slots. Every other bit is covered:
 * the reset synchronizer is three chains read by two votes (the block
   reset and the ready flag): an upset in one chain is outvoted in both
   and the chain refills within two edges.
+* the program store's write register holds a word on its way into the
+  store and is part of the store (below); its second check keeps an
+  upset in its bank bit from writing a bank the guard protects.
 
 The campaign that measures this (method, population per unit, window,
 figures and deliberate test bugs) is on the Upset campaign page. The

@@ -29,3 +29,9 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
 export NUM_CORES := $(shell nproc)
+
+# The repair after global route aims 50 ps above zero: on this block the
+# routed parasitics have cost about 20 ps of WC setup against global
+# route's estimate, so a repair that stops at zero leaves the routed
+# result short. The clock and the constraints are unchanged.
+export SETUP_SLACK_MARGIN = 50

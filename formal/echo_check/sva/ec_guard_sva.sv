@@ -21,24 +21,55 @@ module ec_guard_sva (
 
   // Set by a bench, through a hierarchical reference, while it forces an
   // upset into the store; nothing in the design writes it.
-  bit                        upset_expected = 1'b0;
+  bit                                  upset_expected = 1'b0;
 
   // A reset has been applied (from the shared counter module below).
-  logic                      reset_seen_q;
+  logic                                reset_seen_q;
 
   // A bank is protected when either machine runs it (once started) or a
-  // pending switch will activate it.
-  logic [ec_pkg::NBANKS-1:0] bank_protected;
-  logic                      write_drop;
-  logic                      write_accept;
+  // pending switch will activate it; a write is judged against that in the
+  // cycle it is presented and, if accepted, lands at the end of the next.
+  logic           [ec_pkg::NBANKS-1:0] bank_active;
+  logic           [ec_pkg::NBANKS-1:0] bank_protected;
+  logic                                write_drop;
+  logic                                write_accept;
+  logic                                late_drop;
+  logic                                accepted_pending_q;
+  // The write accepted in the cycle before, per bank: the only one that may
+  // change a bank at this cycle's closing edge.
+  logic           [ec_pkg::NBANKS-1:0] accepted_q;
+  ec_pkg::pc_t                         accepted_addr_q;
+  ec_pkg::instr_t                      accepted_data_q;
 
   for (genvar b = 0; b < ec_pkg::NBANKS; b++) begin : gen_protected
-    assign bank_protected[b] = (started_i && (a_bank_i == 1'(b) || b_bank_i == 1'(b))) ||
-                               (pending_i && pending_bank_i == 1'(b));
+    assign bank_active[b] = started_i && (a_bank_i == 1'(b) || b_bank_i == 1'(b));
+    assign bank_protected[b] = bank_active[b] || (pending_i && pending_bank_i == 1'(b));
   end
 
   assign write_drop   = req_valid_i && bank_protected[req_bank_i];
   assign write_accept = req_valid_i && !bank_protected[req_bank_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accepted_q         <= '0;
+      accepted_addr_q    <= '0;
+      accepted_data_q    <= '0;
+      accepted_pending_q <= 1'b0;
+    end else begin
+      accepted_pending_q <= pending_i;
+      accepted_q         <= write_accept ? (ec_pkg::NBANKS'(1) << req_bank_i) : '0;
+      accepted_addr_q    <= req_addr_i;
+      accepted_data_q    <= req_data_i;
+    end
+  end
+
+  // The second check at the write edge: the accepted write's bank has
+  // become active, or a switch pending at judgement still pends on it. It
+  // never holds without an upset at the top level; a unit bench may drive
+  // it.
+  assign late_drop = (accepted_q != '0) &&
+      (bank_active[accepted_q[1]] ||
+       (accepted_pending_q && pending_i && pending_bank_i == accepted_q[1]));
 
   default clocking cb @(posedge clk_i);
   endclocking
@@ -46,33 +77,38 @@ module ec_guard_sva (
 
   // verilog_format: off
   a_guard_err_after_drop :
-  assert property (write_drop |=> prog_err_i)
+  assert property (write_drop || late_drop |=> prog_err_i)
   else $error("a_guard_err_after_drop: dropped write without prog_err_o");
 
   a_guard_err_only_after_drop :
-  assert property (!write_drop |=> !prog_err_i)
+  assert property (!write_drop && !late_drop |=> !prog_err_i)
   else $error("a_guard_err_only_after_drop: prog_err_o without a dropped write");
 
+  // A bank either machine runs never changes, even by a write accepted
+  // before it became active.
   a_guard_bank0_protected :
-  assert property (bank_protected[0] |=> $stable(bank0_i))
-  else $error("a_guard_bank0_protected: a write reached bank 0 while active or pending");
+  assert property (bank_active[0] |=> $stable(bank0_i))
+  else $error("a_guard_bank0_protected: a write reached bank 0 while active");
 
   a_guard_bank1_protected :
-  assert property (bank_protected[1] |=> $stable(bank1_i))
-  else $error("a_guard_bank1_protected: a write reached bank 1 while active or pending");
+  assert property (bank_active[1] |=> $stable(bank1_i))
+  else $error("a_guard_bank1_protected: a write reached bank 1 while active");
 
+  // A bank changes only at the edge after the cycle that follows an
+  // accepted write to it, so a write judged while its bank is pending (or
+  // active) never lands.
   a_guard_bank0_only_by_accept :
-  assert property (!(write_accept && !req_bank_i) |=> $stable(bank0_i))
+  assert property (!accepted_q[0] |=> $stable(bank0_i))
   else $error("a_guard_bank0_only_by_accept: bank 0 changed without an accepted write");
 
   a_guard_bank1_only_by_accept :
-  assert property (!(write_accept && req_bank_i) |=> $stable(bank1_i))
+  assert property (!accepted_q[1] |=> $stable(bank1_i))
   else $error("a_guard_bank1_only_by_accept: bank 1 changed without an accepted write");
 
   a_guard_accept_lands :
-  assert property (write_accept |=>
-      ($past(req_bank_i) ? bank1_i[$past(req_addr_i)] : bank0_i[$past(req_addr_i)])
-      == $past(req_data_i))
+  assert property (accepted_q != '0 && !late_drop |=>
+      ($past(accepted_q[1]) ? bank1_i[$past(accepted_addr_q)] : bank0_i[$past(accepted_addr_q)])
+      == $past(accepted_data_q))
   else $error("a_guard_accept_lands: an accepted write is not in its bank");
   // verilog_format: on
 
