@@ -111,8 +111,9 @@ elab_script = read_slang -DSYNTHESIS -f $(call block_f,$(1)) --top $(1); \
   check -assert -noinit; stat
 # The redundancy the upset policy relies on must survive synthesis: three
 # output-port copies and their three commit registers, three chains in each
-# reset synchronizer, two fault flops, two switch copies and one PC, bank
-# and register file per machine (merged duplicates would be a single point).
+# reset synchronizer, two fault flops, two switch copies, one PC, bank
+# and register file per machine and the store write register's two bank
+# bits (merged duplicates would be a single point).
 keep_count = select -assert-count $(2) w:$(1) %ci1 t:$$_DFF* %i;
 REDUNDANCY_SCRIPT := read_slang -DSYNTHESIS -f $(RTL_F) --top $(TOP); \
   synth -flatten -top $(TOP) -noabc; \
@@ -122,7 +123,8 @@ REDUNDANCY_SCRIPT := read_slang -DSYNTHESIS -f $(RTL_F) --top $(TOP); \
   $(call keep_count,u_switch_a.status_q,14) $(call keep_count,u_switch_b.status_q,14) \
   $(call keep_count,u_pipe.pc_q,6) $(call keep_count,u_shadow.pc_q,6) \
   $(call keep_count,u_pipe.bank_q,1) $(call keep_count,u_shadow.bank_q,1) \
-  $(call keep_count,u_pipe.u_rf.mem_q,384) $(call keep_count,u_shadow.u_rf.mem_q,384)
+  $(call keep_count,u_pipe.u_rf.mem_q,384) $(call keep_count,u_shadow.u_rf.mem_q,384) \
+  $(call keep_count,u_store.write_bank*_q,2)
 elab: $(addprefix elab-,$(BLOCKS)) elab-redundancy
 
 $(addprefix elab-,$(BLOCKS)): elab-%:

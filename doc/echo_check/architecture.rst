@@ -403,28 +403,34 @@ the register, the write path is an internal flop-to-flop path.
 
 The write register has no reset, like the arrays it feeds. A write
 accepted in the cycle before a reset asserts therefore still lands, at
-the first edge in reset, as it landed one edge earlier without the
-register; with a reset on the register it would be lost without
-``prog_err_o``. In reset the top level masks every request, so from the
-first edge in reset on the register is empty, and every release finds
-it empty whatever its value at power-up. Its valid bit is the one
-control flop of the block without a reset, for that reason.
+the first edge in reset; with a reset on the register it would be lost
+without ``prog_err_o``. In reset the top level masks every request, so
+from the first edge in reset on the register is empty, and every release
+finds it empty whatever its value at power-up. Its valid bit and its two
+bank bits are the only control flops of the block without a reset, for
+that reason: valid is cleared at the first edge in reset by the masked
+request, and the bank bits are read only with it.
 
 The extra edge is invisible at the pins: the bank an accepted write goes
 to is neither run by a machine nor pending, and a bank becomes active
 only through the load of a switch that has been pending for five cycles,
-so no machine reads the word in the cycle it waits in the register.
+so no machine reads the word in the cycle it waits in the register. A
+write judged in cycle 0 of a switch to the bank being switched to was
+accepted with no switch pending, and lands in cycle 1, while the switch
+pends, long before the load.
 
-Second check. At the write edge the registered write is checked again:
-it is dropped, and ``prog_err_o`` pulses in the next cycle, when its bank
-is the bank of either machine once started, or when a switch was already
-pending when the write was judged and its bank is that switch's bank.
-Without an upset this never happens (a switch's bank and the machines'
-banks do not change between judgement and write; the guard proof shows
-it), so the check changes nothing in operation. It keeps one upset in the
-write register's bank bit from steering an accepted word into a bank the
-guard protects. A write judged in cycle 0 of a switch to the bank being
-switched to was accepted with no switch pending, and lands.
+Second check. The register holds its bank bit twice. At the write edge
+the registered write is dropped, and ``prog_err_o`` pulses in the next
+cycle, when the two bank bits differ, or when its bank is the bank of
+either machine once started. Without an upset neither happens: the bank
+bits are loaded together, the machines' banks change only at a load, and
+a write judged in the load cycle was accepted only for the bank not
+being loaded. So the check changes nothing in operation; the guard proof
+shows it never drops a write. It keeps one upset in the bank bit, the
+one flop that decides which bank the word enters, from steering an
+accepted word into a bank the guard protects (the bank a switch is about
+to activate, too), and a spurious valid bit from writing a bank the
+machines run.
 
 Write guard
 -----------
@@ -577,16 +583,18 @@ slots. Every other bit is covered:
 * the reset synchronizer is three chains read by two votes (the block
   reset and the ready flag): an upset in one chain is outvoted in both
   and the chain refills within two edges.
-* the program store's write register holds a word on its way into the
-  store and is part of the store (below); its second check keeps an
-  upset in its bank bit from writing a bank the guard protects.
 
 The campaign that measures this (method, population per unit, window,
 figures and deliberate test bugs) is on the Upset campaign page. The
 counted pins are ``out_o``, ``fault_o`` and ``cfg_ack_o``;
 ``prog_err_o`` and ``fault_cause_o`` are diagnostic. The program store
 and the forwarded input operands are shared by both machines and are not
-covered: an upset there is executed identically by both.
+covered: an upset there is executed identically by both. The store's
+write register holds a word on its way into the store and is part of it:
+an upset in its address or data bits, or in its valid bit before the
+first write since power-up, changes a word of a bank no machine runs.
+Its bank bit is held twice and a difference drops the write (Second
+check), so one upset there cannot write a bank the guard protects.
 
 Each upset is classed against an upset-free run of the same seed: masked
 (pins equal to the end, no fault), flagged (``fault_o`` rose no later
@@ -677,7 +685,10 @@ same class on the previous RTL in a run focused on ``u_pipe.bank_q``.
 
 A flipped bank select still makes the store guard treat both banks as
 active in the cycle of the flip, so a program write in that cycle is
-dropped (``prog_err_o`` pulses) while ``fault_o`` rises at the next edge.
+dropped (``prog_err_o`` pulses) while ``fault_o`` rises at the next edge. The
+second check reads the same selects, so a write accepted in the cycle
+before the flip is dropped at its write edge too (``prog_err_o`` pulses
+in the cycle after the flip).
 Recovery from any fault therefore reloads the bank to be run (a dropped
 write is reported by ``prog_err_o``) before the clearing switch; a
 clearing switch alone restores the machines, not the store's contents.

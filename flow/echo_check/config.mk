@@ -30,8 +30,10 @@ export PLACE_DENSITY = 0.60
 
 export NUM_CORES := $(shell nproc)
 
-# The repair after global route aims 50 ps above zero: on this block the
-# routed parasitics have cost about 20 ps of WC setup against global
-# route's estimate, so a repair that stops at zero leaves the routed
-# result short. The clock and the constraints are unchanged.
+# The flow's setup repairs (after floorplan, after the clock tree and after
+# global route) aim 50 ps above zero: on the layout before the store's
+# write register the routed parasitics cost 18 ps of WC setup against
+# global route's estimate (+14.9 to -3.3 ps), so a repair that stops at
+# zero can leave the routed result short. The clock and the constraints
+# are unchanged.
 export SETUP_SLACK_MARGIN = 50

@@ -70,6 +70,8 @@ REDUNDANT = [
     ("checker bank", ["u_shadow.bank_q", "u_shadow.imem_bank_o"], 1),
     ("pipeline register file", ["u_pipe.u_rf.mem_q"], 384),
     ("checker register file", ["u_shadow.u_rf.mem_q"], 384),
+    ("store write bank", ["u_store.write_bank_q"], 1),
+    ("store write bank copy", ["u_store.write_bank_copy_q"], 1),
 ]
 FLOP_CELL = re.compile(r"^(DFF|SDF|ASYNC_DFF)")
 

@@ -29,10 +29,12 @@ module ec_prog_store #(
   logic write_drop;
   logic write_accept;
   logic prog_err_q;
-  prog_req_t write_q;
-  logic write_pending_q;
+  logic write_valid_q;
+  logic write_bank_q;
+  logic write_bank_copy_q;
+  ec_pkg::pc_t write_addr_q;
+  ec_pkg::instr_t write_data_q;
   logic late_active;
-  logic late_pending;
   logic late_drop;
   logic [ec_pkg::NBANKS-1:0] bank_we;
   logic [NUM_PORTS-1:0][ec_pkg::PC_W-1:0] bank_raddr;
@@ -50,34 +52,38 @@ module ec_prog_store #(
   // Write register: an accepted write lands at the next edge, so the pins
   // end at these flops and the bank flops are fed from inside the block
   // (the pins' hold checks then stop here, not at 4,096 bank flops). The
-  // fields load only with an accepted write, so a spurious valid rewrites
-  // the last word where it already is.
+  // fields load only with an accepted write, so once a write has been
+  // accepted a spurious valid rewrites the last word where it already is.
   // Like the arrays it feeds, the register has no reset: a write accepted
   // in the cycle before a reset asserts still lands, at the first edge in
-  // reset, as it landed one edge earlier without the register. In reset the
-  // guard accepts nothing (the top level masks valid), so from that edge on
-  // the register is empty and the block leaves every reset with it empty,
-  // whatever its initial value.
+  // reset; a reset here would lose it without prog_err_o. In reset the
+  // guard accepts nothing (the top level masks valid), so from the first
+  // edge in reset on the register is empty, and every release finds it
+  // empty whatever its value at power-up.
+  // The bank bit is held twice and the copies compared at the write edge:
+  // it alone decides which bank the word enters, and one upset in it could
+  // otherwise steer an accepted word into the bank a switch is about to
+  // activate. The copies share their input, so keep preserves both.
+  (* keep *)
   always_ff @(posedge clk_i) begin
-    write_q.valid <= write_accept;
+    write_valid_q <= write_accept;
     if (write_accept) begin
-      write_q.bank    <= prog_req_i.bank;
-      write_q.addr    <= prog_req_i.addr;
-      write_q.data    <= prog_req_i.data;
-      write_pending_q <= guard_pending_i;
+      write_bank_q      <= prog_req_i.bank;
+      write_bank_copy_q <= prog_req_i.bank;
+      write_addr_q      <= prog_req_i.addr;
+      write_data_q      <= prog_req_i.data;
     end
   end
 
-  // Second check at the write edge: the banks the machines run now, and the
-  // bank of a switch that was already pending at judgement. Neither moves
-  // between judgement and write without an upset, so this drops nothing in
-  // operation; it keeps an upset in the registered bank bit from steering
-  // the word into a protected bank.
-  assign late_active = guard_started_i && ((write_q.bank == a_bank_i) ||
-                                           (write_q.bank == b_bank_i));
-  assign late_pending = write_pending_q && guard_pending_i &&
-      (write_q.bank == guard_pending_bank_i);
-  assign late_drop = write_q.valid && (late_active || late_pending);
+  // Second check at the write edge: the bank copies agree and the bank is
+  // run by neither machine. Without an upset neither ever drops a write:
+  // the machines' banks change only at a load, and a write judged in the
+  // load cycle was accepted only for the bank not being loaded. The active
+  // check keeps a spurious valid (before any write since power-up, when
+  // the fields are undefined) out of a bank the machines run.
+  assign late_active = guard_started_i && ((write_bank_q == a_bank_i) ||
+                                           (write_bank_q == b_bank_i));
+  assign late_drop = write_valid_q && (late_active || (write_bank_q != write_bank_copy_q));
 
   // Registered error pulse: high in the cycle after each dropped write.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -94,7 +100,7 @@ module ec_prog_store #(
   assign bank_raddr[PORT_B] = b_addr_i;
 
   // One-hot bank write enable from the registered bank bit.
-  assign bank_we = (write_q.valid && !late_drop) ? (ec_pkg::NBANKS'(1) << write_q.bank) : '0;
+  assign bank_we = (write_valid_q && !late_drop) ? (ec_pkg::NBANKS'(1) << write_bank_q) : '0;
 
   for (genvar b = 0; b < ec_pkg::NBANKS; b++) begin : gen_bank
     ec_regarray #(
@@ -107,8 +113,8 @@ module ec_prog_store #(
         .rst_ni (rst_ni),
         .clear_i(1'b0),
         .we_i   (bank_we[b]),
-        .waddr_i(write_q.addr),
-        .wdata_i(write_q.data),
+        .waddr_i(write_addr_q),
+        .wdata_i(write_data_q),
         .raddr_i(bank_raddr),
         .rdata_o(bank_rdata[b])
     );
@@ -136,14 +142,15 @@ module ec_prog_store #(
   a_accept_registers_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     write_accept
-    |=> write_q.valid && (write_q.bank == $past(prog_req_i.bank))
-        && (write_q.addr == $past(prog_req_i.addr))
-        && (write_q.data == $past(prog_req_i.data)))
+    |=> write_valid_q && (write_bank_q == $past(prog_req_i.bank))
+        && (write_bank_copy_q == $past(prog_req_i.bank))
+        && (write_addr_q == $past(prog_req_i.addr))
+        && (write_data_q == $past(prog_req_i.data)))
   else $error("ec_prog_store: accepted write not in the write register");
 
   a_drop_registers_nothing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !write_accept |=> !write_q.valid)
+    !write_accept |=> !write_valid_q)
   else $error("ec_prog_store: write register filled without an accepted write");
 
   // The top level masks the request's valid while the block is in reset,
@@ -154,13 +161,13 @@ module ec_prog_store #(
   else $error("ec_prog_store: write request while in reset");
 
   a_register_empty_in_reset :
-  assert property (@(posedge clk_i) !rst_ni && $past(!rst_ni) |-> !write_q.valid)
+  assert property (@(posedge clk_i) !rst_ni |=> !write_valid_q)
   else $error("ec_prog_store: write register not empty in reset");
 
   // At most one bank is written per cycle, and only from the register.
   a_one_bank_written :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $onehot0(bank_we) && (write_q.valid || bank_we == '0))
+    $onehot0(bank_we) && (write_valid_q || bank_we == '0))
   else $error("ec_prog_store: bank write enables not one-hot");
 
   // No bank that either machine runs is ever written once started.
@@ -170,22 +177,23 @@ module ec_prog_store #(
   else $error("ec_prog_store: write reached an active bank");
 
   // The bank a pending switch will activate is never judged writable; a
-  // write it accepted before the capture may still land (cycle 0).
+  // write accepted before the capture may still land (cycle 0).
   a_pending_bank_protected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     guard_pending_i && write_accept |-> prog_req_i.bank != guard_pending_bank_i)
   else $error("ec_prog_store: write to the pending bank accepted");
 
-  // An accepted write lands in its bank and no other bank changes.
+  // An accepted write lands in its bank and no other bank changes, in reset
+  // too (the arrays and the register have no reset).
   for (genvar b = 0; b < ec_pkg::NBANKS; b++) begin : gen_bank_check
     a_write_lands_in_bank :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i)
       bank_we[b]
-      |=> gen_bank[b].u_bank.mem_q[$past(write_q.addr)] == $past(write_q.data))
+      |=> gen_bank[b].u_bank.mem_q[$past(write_addr_q)] == $past(write_data_q))
     else $error("ec_prog_store: accepted write not in bank %0d", b);
 
     a_bank_holds_without_write :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i)
       !bank_we[b]
       |=> $stable(gen_bank[b].u_bank.mem_q))
     else $error("ec_prog_store: bank %0d changed without a write", b);
