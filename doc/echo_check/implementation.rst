@@ -52,6 +52,11 @@ PLACE_DENSITY            0.60                        global placement target den
 NUM_CORES                nproc                       all cores of the machine
 ======================== =========================== ==========================================
 
+``SETUP_SLACK_MARGIN`` is 50 ps: the flow's setup repairs (at the
+floorplan, after the clock tree and after global route) stop at 50 ps of
+WC slack instead of 0, as headroom for the routed parasitics, which
+global route only estimates. The clock and the constraints are unchanged.
+
 No array needs a macro: the two program banks (2,048 bits each) and the
 two register files (384 bits each) are flops behind ``ec_regarray``, under
 the flow's 4,096-bit memory threshold.
@@ -80,8 +85,13 @@ port class        ports                               constraint   what is left 
 synchronous input ``prog_req_i``, ``cfg_req_i``,      input delay  setup: 1,500 ps; ``in_i`` ends at
                   ``in_i``                            max 1,000 ps the input sample flops;
                                                       min 0 ps     ``cfg_req_i`` at the two switch
-                                                                   copies' capture; ``prog_req_i`` at
-                                                                   the write guard and the 4,096
+                                                                   copies' capture; ``prog_req_i``,
+                                                                   through the write guard, at the
+                                                                   store's write register (valid,
+                                                                   the bank bit twice, address and
+                                                                   data; no reset) and the guard's
+                                                                   error flop,
+                                                                   42 flops, not at the 4,096
                                                                    program-bank flops. Hold: the path
                                                                    from the pin must outlast the
                                                                    capture flop's clock insertion
@@ -106,11 +116,14 @@ that reads them.
 Hold is therefore checked at every port but the reset: an input may
 change right at the clock edge, so the input paths alone must hold off
 the block's own clock insertion delay, and the flow's hold repair sees
-those paths. The
-figures under Timing before the fix and those of attempts 1 and 2 under
-Layout below were taken before the minimums were set, when the one delay per port applied to hold as
-well (every port hold check then started about 1,000 ps positive), so
-their hold slacks come from paths inside the block, not from the ports.
+those paths. The store's write register keeps the ``prog_req_i`` paths
+off the bank flops (Architecture, Program store); from it the bank write
+is a path inside the block. Attempt 3 under Layout was laid out before
+the register was added. The figures under Timing before the fix and
+those of attempts 1 and 2 under Layout below were taken before the
+minimums were set, when the one delay per port applied to hold as well
+(every port hold check then started about 1,000 ps positive), so their
+hold slacks come from paths inside the block, not from the ports.
 
 No input reaches an output through logic. The outputs are synchronous
 to ``clk_i``: ``cfg_ack_o`` and ``fault_o`` are decodes and a compare of
@@ -134,10 +147,11 @@ exception                        reason
                                  recovery and removal checks at every other flop, the ready
                                  flag (``ready_o``, the second vote) as data to the program
                                  store's write path. No path from the pin itself is a
-                                 synchronous data path. The assertion reaches the store's
-                                 write enable through the chains' clear and the ready vote,
-                                 so a write in the cycle reset falls may leave its one word
-                                 undefined (Interfaces, Reset).
+                                 synchronous data path. The assertion reaches the load
+                                 enable of the store's write register, which has no reset,
+                                 through the chains' clear and the ready vote, so a write in
+                                 the cycle reset falls may be taken in part and leave one
+                                 word undefined (Interfaces, Reset).
 ================================ ==========================================================
 
 Timing before the fix

@@ -14,9 +14,10 @@ version          1.0
 clock            one, 400 MHz on ASAP7
 reset            ``rst_ni``, active low, asserted asynchronously, released
                  through a two-flop synchronizer
-program store    two banks of 64 x 32 bits; written through ``prog_req_i``
-                 into a bank that neither machine runs nor a pending
-                 switch will activate
+program store    two banks of 64 x 32 bits; a write through ``prog_req_i``
+                 is judged when presented and, if its bank is neither run
+                 by a machine nor pending for a switch, lands through a
+                 write register at the end of the next cycle
 registers        R0-R15 (16 bits) and OUT0-OUT7 in each machine
 input ports      IN0-IN7 (16 bits), sampled every cycle
 output ports     OUT0-OUT7 (16 bits), voted; changed only by a checked

@@ -64,7 +64,7 @@ Packed, most significant field first.
 ======== ====== ===============================================
 field    bits   meaning
 ======== ====== ===============================================
-valid    39     write this cycle
+valid    39     write request, judged this cycle
 bank     38     bank to write
 addr     37:32  word address (``pc_t``)
 data     31:0   instruction word (``instr_t``)
@@ -151,6 +151,26 @@ An instruction I whose slot retires (RT) in cycle t::
 No wrong value can show in cycle t + 1: the pins still hold values that
 were checked before, and fault_o already reports the mismatch.
 
+A program write presented in cycle c is judged in cycle c, against the
+guard state of that cycle (Architecture, Write guard). A dropped write
+raises ``prog_err_o`` in c + 1. An accepted write is taken into the
+store's write register at the end of c and written into its bank at the
+end of c + 1::
+
+   cycle                c        c+1          c+2
+   prog_req_i           write
+   accepted:            judged   in register  in the bank
+   dropped:             judged   prog_err_o
+
+One write a cycle is taken; each lands one cycle after it was presented,
+so the last of several to one word wins. An accepted write goes to a
+bank that neither machine runs, and a machine starts on that bank only
+at a switch's load, four or more cycles after the word lands, so no pin
+shows the extra cycle. At the write edge the store checks the registered
+write once more; that drops a write (``prog_err_o`` in c + 2) only after
+an upset (in the register's bank bits or a bank select), never in
+operation.
+
 A run-time switch, counted from cycle 0 (the cycle whose closing edge
 first samples ``cfg_req_i.valid`` high); the Architecture page gives the
 full sequence:
@@ -159,7 +179,8 @@ full sequence:
 cycle at the pins
 ===== ======================================================================
 0     valid sampled high; bank, entry_pc and clear captured at the closing
-      edge; the guard does not yet protect the captured bank
+      edge; the guard does not yet protect the captured bank (a write to
+      it in this cycle is accepted and lands at the end of cycle 1)
 1-5   fetch stopped; a write to the captured bank is dropped
 5     closing edge: both machines load PC and bank; with clear, both
       register files and the fault clear (a mismatch in cycle 5 keeps the
@@ -174,23 +195,35 @@ Reset
 
 ``rst_ni`` low drives every output to its reset value at once, without a
 clock: the reset synchronizer asserts its output asynchronously, and that
-output resets every other flop of the block except the program arrays. The release
-goes through the synchronizer: the block leaves reset on the second rising
-edge that sees ``rst_ni`` high, so the third such edge is the first to
-sample ``cfg_req_i`` and ``in_i``. After reset the engine is halted, both
-banks are writable, and the first switch starts it. The program arrays
-have no reset: they hold their words through a reset. A block in reset
-ignores its inputs: a program write presented while ``rst_ni`` is low or
-in the two release cycles is dropped, and ``prog_err_o`` stays low. The
-write path reads a ready flag for this, a second vote of the block
-reset's synchronizer chains (``u_rst_sync`` ``ready_o``), released at the
-same edge as the block; the third rising edge that sees ``rst_ni`` high
-is the first to take a program write, as it is for ``cfg_req_i``. In
-silicon, first stages that resolve late in two of the three chains move
-that edge to the fourth for the block and the write path alike.
-A write in the cycle in which ``rst_ni`` falls may leave its one word
-old, new or mixed (the ready flag falls asynchronously); the host
-reloads the program after a reset.
+output resets every other flop of the block except the program arrays
+and the store's write register. The release goes through the
+synchronizer: the block leaves reset on the second rising edge that sees
+``rst_ni`` high, so the third such edge is the first to sample
+``cfg_req_i`` and ``in_i``. After reset the engine is halted, both banks
+are writable, and the first switch starts it.
+
+The program arrays and the write register have no reset. The arrays hold
+their words through a reset, and a write accepted in the cycle before
+``rst_ni`` falls is still in the register and lands at the first edge in
+reset (every reset, however short, holds the block in reset for at least
+the two release edges). A block in reset ignores its inputs: a program
+write presented while ``rst_ni`` is low or in the two release cycles is
+dropped, and ``prog_err_o`` stays low, so the register is empty from the
+first edge in reset on and at every release. The write path reads a
+ready flag for this, a second vote of the block reset's synchronizer
+chains (``u_rst_sync`` ``ready_o``), released at the same edge as the
+block; the third rising edge that sees ``rst_ni`` high is the first to
+take a program write (it lands at the fourth), as it is the first to
+sample ``cfg_req_i``. In silicon, first stages that resolve late in two
+of the three chains move that edge to the fourth for the block and the
+write path alike.
+
+A write in the cycle in which ``rst_ni`` falls may be taken in part: the
+ready flag falls asynchronously, so each flop of the write register may
+or may not load, and what it took lands at the first edge in reset. One
+word, in either bank and at an address that may mix that write's with
+the previous write's, may so be left undefined; the host reloads the
+program after a reset.
 
 Package ec_pkg
 ==============
@@ -387,11 +420,15 @@ Parameter: ``prog_req_t`` (type, default ``ec_pkg::prog_req_t``).
 ==================== === =============== ==========================================
 port                 dir type            meaning
 ==================== === =============== ==========================================
-rst_ni               in  logic           resets prog_err_o only; the arrays have
-                                         no reset
-prog_req_i           in  prog_req_t      write request; an accepted write lands at
-                                         the closing edge
+rst_ni               in  logic           resets prog_err_o only; the arrays and
+                                         the write register have no reset
+prog_req_i           in  prog_req_t      write request, judged in the cycle it is
+                                         presented; an accepted write is
+                                         registered at the closing edge and lands
+                                         in its bank at the next
 prog_err_o           out logic           high in the cycle after a dropped write
+                                         (dropped at judgement or at the second
+                                         check)
 a_bank_i             in  logic           read port A bank: the pipeline's bank
 a_addr_i             in  ec_pkg::pc_t    read port A address: the pipeline's pc
 a_data_o             out ec_pkg::instr_t comb.: the word at (a_bank_i, a_addr_i)
@@ -407,8 +444,21 @@ guard_pending_bank_i in  logic           the bank that switch will activate
 A valid write is dropped when its bank equals ``a_bank_i`` or
 ``b_bank_i`` while ``guard_started_i`` is high, or equals
 ``guard_pending_bank_i`` while ``guard_pending_i`` is high; the decision
-uses the values in the cycle the write is presented. The banks are
-``gen_bank[0].u_bank`` and ``gen_bank[1].u_bank``.
+uses the values in the cycle the write is presented. An accepted write
+is taken into the write register: ``write_valid_q``, the bank bit twice
+(``write_bank_q``, ``write_bank_copy_q``), ``write_addr_q`` and
+``write_data_q``; all but valid load only with an accepted write. At the
+next edge the register writes its bank unless the second check drops it:
+the two bank bits differ, or its bank equals ``a_bank_i`` or
+``b_bank_i`` while ``guard_started_i`` is high. At the top level that
+takes an upset; a unit bench reaches the second case by moving the guard
+inputs between judgement and write, the first only by forcing a flop.
+
+The register has no reset. The store needs ``prog_req_i.valid`` low
+while ``rst_ni`` is low (``a_no_request_in_reset``; the top level masks
+it with the ready flag), so the register is empty from the first edge in
+reset on. The banks are ``gen_bank[0].u_bank`` and
+``gen_bank[1].u_bank``.
 
 ec_vpc (comb.)
 --------------
