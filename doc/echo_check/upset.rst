@@ -62,8 +62,8 @@ Workload
 Recording
    For each workload, once: the inputs at every rising edge, the five pins
    in every cycle, and every flop of the synthesis (the population and the
-   excluded program store arrays and input sample) in every cycle, through
-   VPI.
+   exclusions: the program store's arrays and write register, the input
+   sample, the in-operand fields) in every cycle, through VPI.
 
 Injection
    Bit uniform over the population, cycle uniform over the running part of
@@ -77,14 +77,21 @@ Injection
    an upset that did not change it fails the run.
 
    Restoring a recorded cycle instead of replaying the workload from reset
-   keeps 2,000 upsets within the budget; the program store arrays, which
-   have no reset, are restored with every other flop. Two controls per
-   workload show that the restore is faithful: a replay from reset (the
-   store restored to its recorded contents, assertions on) and a restore of
+   keeps 2,000 upsets within the budget; the program store's arrays and
+   write register, which have no reset, are restored with every other
+   flop. Two controls per workload show that the restore is faithful: a
+   replay from reset (the store, arrays and write register, restored to
+   its contents before the power-on reset, assertions on) and a restore of
    a random cycle without a flip must both equal the recording in every
    cycle, pins and every flop. The RTL's assertions are on in the upset-free
    runs and the replays from reset, and off in upset runs, where an upset
-   legitimately breaks the invariants they state.
+   legitimately breaks the invariants they state. The upset-free run has
+   them off for its power-on edge, the replay from reset for its edge into
+   reset and the power-on edge after it: the replay restores the store
+   after the edge into reset, so at the next edge the write register may
+   hold a set valid bit from before the reset (in the first workload its
+   power-up value), which the store's reset assertion (register empty
+   after an edge in reset) would flag although the recording did the same.
 
 Comparison
    From cycle p on, ``out_o``, ``fault_o`` and ``cfg_ack_o`` are compared
@@ -98,27 +105,49 @@ Comparison
 Exclusions
 ==========
 
-The specification's exclusions, each with its reason; the bench applies
-them by name to the synthesized list and prints the count of each.
+The specification's exclusions (Architecture, Upset policy), each with
+its reason; the bench applies them by name to the synthesized list and
+prints the count of each. The run fails before its first upset if any of
+the seven program store variables below (two arrays, five register
+fields) is not in the flop list, or if fewer than the four exclusions
+match it.
 
-======================================== ======= ==============================================
-flops                                    bits    reason
-======================================== ======= ==============================================
-``u_store.gen_bank[0..1].u_bank.mem_q``  4,096   program store arrays: one store read by both
-                                                 machines, so an upset is executed identically
-                                                 by both
-``in_sample_q``                          128     input sample: one sample used by both
-                                                 machines
-``in_operand`` field of ``u_pipe.p3_q``, 48      the input sample travelling with a slot; the
-``p2_q`` and ``rt_q``                            checker takes the retire slot's in-operand
-                                                 as its own operand
-======================================== ======= ==============================================
+.. list-table::
+   :header-rows: 1
+
+   * - flops
+     - bits
+     - reason
+   * - ``u_store.gen_bank[0..1].u_bank.mem_q``
+     - 4,096
+     - program store arrays: one store read by both machines, so an upset
+       is executed identically by both
+   * - ``u_store.write_valid_q``, ``write_bank_q``, ``write_bank_copy_q``,
+       ``write_addr_q``, ``write_data_q``
+     - 41
+     - program store write register (valid, the bank bit and its copy,
+       address, data): it holds an accepted word for one cycle on its way
+       into that shared store and is part of the store. By the
+       specification (Architecture, Program store, Second check) an upset
+       in its address, data or valid bit changes a word of a bank no
+       machine runs, and a write whose two bank bits differ is dropped,
+       so one upset there cannot write a bank the guard protects
+   * - ``in_sample_q``
+     - 128
+     - input sample: one sample used by both machines
+   * - ``u_pipe.p3_q``, ``p2_q``, ``rt_q``
+     - 48
+     - their ``in_operand`` fields: the input sample travelling with a
+       slot; the checker takes the retire slot's in-operand as its own
+       operand
 
 Population per unit
 ===================
 
 Every other flop bit of the synthesis, by instance (the bench prints the
-same table; figures from ``make test``, bench echo_check_upset):
+same table; figures from ``make test-echo_check_upset``). The write
+register's 41 bits are new in the synthesis and all excluded, so the
+population is the 1,365 bits it was before the register, the same list:
 
 ================ ============== ===== ===============================================
 instance         unit           bits  flops
@@ -135,10 +164,11 @@ u_switch_a       ec_switch_ctrl 14    ``status_q``
 u_switch_b       ec_switch_ctrl 14    ``status_q``
 u_fault          ec_fault_ctrl  6     ``fault_a_q``, ``fault_b_q``, ``cause_q`` 4
 u_out            ec_out_ports   447   ``copy_q`` 3 x 128, ``commit_q`` 3 x 21
-u_store          ec_prog_store  1     ``prog_err_q``
+u_store          ec_prog_store  1     ``prog_err_q`` (the write register is
+                                      excluded, above)
 u_rst_sync       ec_rst_sync    6     ``sync_q``: three chains of two, read by
                                       the block reset's and the ready flag's votes
-all                             1,365 of the 5,637 flop bits of the synthesis
+all                             1,365 of the 5,678 flop bits of the synthesis
 ================ ============== ===== ===============================================
 
 Observation window
@@ -179,8 +209,11 @@ latent
    (``u_pipe.u_rf.mem_q``, ``u_shadow.u_rf.mem_q``), both PCs and bank
    selects (``u_pipe.pc_q``, ``u_shadow.pc_q``, ``u_pipe.bank_q``,
    ``u_shadow.bank_q``) and the output port registers (``u_out.copy_q``).
-   The bench also reports, for masked upsets, whether the program store or
-   other state differs at the end.
+   The bench also reports, for masked upsets, whether the program store
+   differs at the end, and on its own whether any other flop does. The
+   store counts its arrays and its write register: a word waiting in the
+   register is a word on its way into the store, so a difference there is
+   a store difference, not a difference of the machines' state.
 
 flagged
    ``fault_o`` rose no later than the first cycle a counted pin differed.
@@ -200,8 +233,9 @@ or if a workload or a control failed.
 Figures
 =======
 
-``make test`` (bench echo_check_upset) prints, for the campaign line of
-the run list (draw seed 1, 2,000 upsets over the eight workloads of
+``make test-echo_check_upset`` (the bench's run list, as ``make test``
+runs it) prints, for the campaign line of the run list (draw seed 1,
+2,000 upsets over the eight workloads of
 ``tests/cases/echo_check_upset_workloads.txt``, 250 each, each workload
 4,000 random cycles and a 2,000-cycle tail)::
 
@@ -223,7 +257,12 @@ u_rst_sync         13      0       0      0
 all              1827     22     173      0
 ============== ====== ====== ======= ======
 
-The masked column includes the latent ones. Further lines of the same run:
+The masked column includes the latent ones. Every figure of this run
+equals the one measured before the store had its write register: the
+population is the same 1,365 bits in the same order, so the seed draws
+the same upsets, and each upset-free run retires as many instructions
+as before (the register's extra edge is invisible at the pins,
+Architecture, Program store). Further lines of the same run:
 
 * latent: 22, all in a register file entry (8 in the pipeline's, 14 in
   the checker's) that no retired result depended on before the end of the
@@ -232,16 +271,19 @@ The masked column includes the latent ones. Further lines of the same run:
   longest upset-to-``fault_o`` latency is 269 cycles;
 * diagnostic pins (counted up to the cycle a run ends): ``prog_err_o``
   differed in 2 upsets, ``fault_cause_o`` in 138; no masked upset ended with
-  the program store or any other flop differing from the recording;
+  the program store (arrays or write register) or any other flop
+  differing from the recording;
 * controls: for all eight workloads the replay from reset and the restore
   without a flip equal the recording in every cycle; every upset-free run
   passes the top bench's checks (1,501 to 2,366 retirements each).
 
-Run time, in the run of these figures: the campaign took 15.6 s of CPU
-in one process (63 s of wall time beside the focused run on a shared
-machine with a layout running); the flop list took 0.7 s of Yosys, and
-the bench's Verilator build (``--public-flat-rw``) 48 s of wall time with
-two compile jobs. Times vary with the machine and its load.
+Run time, in the run of these figures: the campaign took 14.5 s of CPU
+in one process (58 s of wall time beside the focused run on a shared
+machine with a layout running); ``make test-echo_check_upset`` took
+101 s of wall time in all (the flop list, the bench's Verilator build
+with ``--public-flat-rw`` and two compile jobs, and the two run lines
+side by side); the flop list alone, timed apart, 1.7 s of wall time
+(Yosys and the lister). Times vary with the machine and its load.
 
 Focused run
 -----------
@@ -254,8 +296,9 @@ drawn from that variable, and the cycle from the running part or, for a
 name written ``name@switch``, only from the switches' drain, load and ack
 cycles. A focused run prints no TARGET line and passes only with no miss
 at all. The run list's second line is one, 200 upsets per variable over
-the same workloads, so ``make test`` (bench echo_check_upset) runs it after
-the campaign:
+the same workloads, so ``make test-echo_check_upset`` (and ``make test``)
+runs it beside the campaign; its figures, from the same run as the
+campaign's, also equal those measured before the write register:
 
 ====================== ============ ====== ======= ====== ==========================================
 variable               cycles       masked flagged missed note
@@ -275,10 +318,11 @@ u_pipe.br_target_q     running part 173    27      0      the target is used onl
                                                           taken branch
 ====================== ============ ====== ======= ====== ==========================================
 
-The focused run took 9.7 s of CPU. Earlier explorations of 800
-upsets each (not in the run list, cycles over the running part) gave the
-same picture: both bank selects 800 of 800 flagged, both switch copies 800
-of 800 flagged, ``u_pipe.rt_q`` 562 masked, 238 flagged, 0 missed.
+The focused run took 9.6 s of CPU. Earlier explorations of 800 upsets
+each (not in the run list, cycles over the running part, on the RTL
+before the write register) gave the same picture: both bank selects 800
+of 800 flagged, both switch copies 800 of 800 flagged, ``u_pipe.rt_q``
+562 masked, 238 flagged, 0 missed.
 
 Misses
 ======
@@ -324,11 +368,13 @@ Bank select flipped in the load cycle (closed)
 Deliberate test bugs
 ====================
 
-These are deliberate test bugs, each applied to a copy of the RTL
-outside the repository and never to the product, to show that the campaign
-can fail. Each copy ran the bench's whole run list, the campaign (same
-seeds, 2,000 upsets) and the focused run, on the RTL of this page's
-figures.
+These are deliberate test bugs, each applied to its own copy of the
+tree in a build folder and never to the product, to show that the
+campaign can fail. Each copy ran the bench's whole run list (``make
+test-echo_check_upset`` in the copy), the campaign (same seeds, 2,000
+upsets) and the focused run, on the RTL of this page's figures, with the
+store's write register. Every result equals the one measured before the
+register.
 
 .. list-table::
    :header-rows: 1
@@ -338,7 +384,7 @@ figures.
      - new line
      - campaign (run list line 1)
      - focused run (line 2)
-     - ``make test``
+     - ``make test-echo_check_upset``
    * - ec_out_ports.sv
      - ``assign out_o = voted;``
      - ``assign out_o = copy_q[0];`` (one copy drives the pins unvoted)
@@ -361,7 +407,7 @@ figures.
      - the zero-flag line below, and ``mismatch.pc_mismatch     = !load_i && ((pc_q != vpc_i) || (taken_q != br_taken_i));``
      - ``assign zero_differs = 1'b0;`` and ``mismatch.pc_mismatch     = !load_i && (pc_q != vpc_i);`` (neither the zero flag nor BR's taken flag compared)
      - 2000 of 2000 (100.00%), over 1,364 targets (``u_shadow.taken_q`` removed by synthesis)
-     - stops before its first upset: synthesis removes the now unused ``u_shadow.taken_q``, which the run list names; with that variable left out, u_pipe.br_taken_q has 3 misses in 200
+     - stops before its first upset: synthesis removes the now unused ``u_shadow.taken_q``, which the run list names; with that variable left out (the focused line run by hand, not in the run list), u_pipe.br_taken_q has 3 misses in 200
      - fails (focused run)
    * - ec_shadow.sv
      - ``assign zero_differs = result_zero != retire_i.zero;``
@@ -376,7 +422,8 @@ figures.
      - passes
      - passes: not caught
 
-Four of the six make ``make test`` fail: one through the campaign itself,
+Four of the six make the bench's run list, and so ``make test``, fail:
+one through the campaign itself,
 three only through the focused run, whose windows (a switch copy in the
 load and ack cycles, a bank select in a drain, the branch flags) the
 uniform draw reaches too rarely: with the switch copies not compared the
@@ -384,7 +431,8 @@ campaign line still passes at 99.75%, its five misses printed. Two are not
 caught, for a reason in the design. With the zero-flag compare removed,
 BR's taken-flag compare still flags every single zero-flag upset, one
 cycle later: for single upsets the two compares overlap (a focused run of
-800 upsets on ``u_pipe.rt_q`` also gave counts equal to the product's).
+800 upsets on ``u_pipe.rt_q``, on the RTL before the write register, also
+gave counts equal to the product's).
 With the ack taken from one copy, a difference between the switch copies
 raises ``fault_o`` in the same cycle as the ack moves, so the ack is never
 the first pin to differ.
@@ -403,7 +451,9 @@ Not covered
 * Resets in operation inside a window: the workloads have none (a replay
   would need the reset's timing within the cycle).
 * Multi-bit upsets, upsets in combinational logic, clock or reset glitches.
-* The program store arrays, the input sample and the in-operand fields
-  (excluded above).
+* The program store arrays, the store's write register, the input sample
+  and the in-operand fields (excluded above). The store's second check
+  (the register's two bank bits compared at the write edge) is not
+  exercised here: the register is never upset.
 * Simulation is two-state with the RTL as written; the redundant flops are
   checked to survive synthesis by ``make elab``, not in a layout netlist.

@@ -92,25 +92,64 @@ package ec_upset_pkg;
     int excluded[string];
     string problems[$];
     int unsigned listed_bits;
-    // Every flop variable (population and exclusions), the program store
-    // arrays, and the architectural state compared at the end of a window.
+    // Every flop variable (population and exclusions), every one outside
+    // the program store, and the architectural state compared at the end
+    // of a window.
     int full_set;
+    int rest_set;
     int arch_set;
     string full_names[$];
     string arch_names[$];
 
-    // Reasons, from the specification: the program store and the input
-    // sample are shared by both machines, and the slots' in-operand fields
-    // carry that one input sample to the checker, so an upset in any of
-    // them is executed identically by both machines and is not covered.
+    // The program store's state: its two arrays, and its write register,
+    // which holds a word on its way into them (valid, the bank bit and its
+    // copy, addr, data).
+    static function void store_register_names(ref string names[$]);
+      names.delete();
+      names.push_back("u_store.write_valid_q");
+      names.push_back("u_store.write_bank_q");
+      names.push_back("u_store.write_bank_copy_q");
+      names.push_back("u_store.write_addr_q");
+      names.push_back("u_store.write_data_q");
+    endfunction
+
+    static function bit is_store_array(string name);
+      for (int b = 0; b < int'(ec_pkg::NBANKS); b++) begin
+        if (name == $sformatf("u_store.gen_bank[%0d].u_bank.mem_q", b)) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    static function bit is_store_register(string name);
+      string names[$];
+      store_register_names(names);
+      foreach (names[i]) if (name == names[i]) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    static function bit is_store_state(string name);
+      return is_store_array(name) || is_store_register(name);
+    endfunction
+
+    // Every program store variable by name; each must be in the flop list.
+    static function void store_state_names(ref string names[$]);
+      store_register_names(names);
+      for (int b = 0; b < int'(ec_pkg::NBANKS); b++)
+      names.push_back($sformatf("u_store.gen_bank[%0d].u_bank.mem_q", b));
+    endfunction
+
+    // Reasons, from the specification: the program store (its arrays and
+    // the write register feeding them) and the input sample are shared by
+    // both machines, and the slots' in-operand fields carry that one input
+    // sample to the checker, so an upset in any of them is executed
+    // identically by both machines and is not covered.
     static function string exclusion_of(string name, int bit_index);
       ec_pkg::pipe_slot_t in_operand_mask;
       in_operand_mask = '0;
       in_operand_mask.in_operand = '1;
-      for (int b = 0; b < int'(ec_pkg::NBANKS); b++) begin
-        if (name == $sformatf("u_store.gen_bank[%0d].u_bank.mem_q", b))
-          return "program store array (shared by both machines)";
-      end
+      if (is_store_array(name)) return "program store array (shared by both machines)";
+      if (is_store_register(name))
+        return "program store write register (a word on its way into the shared store)";
       if (name == "in_sample_q") return "input sample (shared by both machines)";
       if ((name == "u_pipe.p3_q" || name == "u_pipe.p2_q" || name == "u_pipe.rt_q") &&
           bit_index < $bits(
@@ -136,6 +175,7 @@ package ec_upset_pkg;
       if (id >= 0) begin
         cmn_upset_add(full_set, id);
         full_names.push_back(name);
+        if (!is_store_state(name)) cmn_upset_add(rest_set, id);
       end
       return id;
     endfunction
@@ -159,6 +199,7 @@ package ec_upset_pkg;
       string reason;
       int id;
       full_set = cmn_upset_new_set();
+      rest_set = cmn_upset_new_set();
       arch_set = cmn_upset_new_set();
       listed_bits = 0;
       fd = $fopen(path, "r");
@@ -192,8 +233,8 @@ package ec_upset_pkg;
       end
       $fclose(fd);
       if (listed_bits == 0) problems.push_back("flop list is empty");
-      if (excluded.num() != 3)
-        problems.push_back($sformatf("%0d of the 3 exclusions matched the flop list", excluded.num()
+      if (excluded.num() != 4)
+        problems.push_back($sformatf("%0d of the 4 exclusions matched the flop list", excluded.num()
                            ));
       // Architectural state: both register files, both PCs and bank
       // selects, and the output port registers.

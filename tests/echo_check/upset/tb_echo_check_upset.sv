@@ -110,6 +110,7 @@ module tb_echo_check_upset;
     rec_switching.delete();
     rec_phase.delete();
     cmn_upset_clear(pop.full_set);
+    cmn_upset_clear(pop.rest_set);
     cmn_upset_clear(pop.arch_set);
     cmn_upset_clear(store_set);
     env = new(tif, seed, $sformatf("upset workload seed %0d", seed));
@@ -118,8 +119,9 @@ module tb_echo_check_upset;
     recording = 1'b1;
     // Start right after a falling edge: the random test's power-on asserts
     // the reset before the next rising edge and holds it over one to four
-    // edges. The store keeps whatever it holds (no reset): it is recorded
-    // here and restored for the control replay from reset.
+    // edges. The program store, arrays and write register, keeps whatever
+    // it holds (no reset): it is recorded here (slot 0) and restored for
+    // the control replay from reset.
     @(negedge clk);
     cmn_upset_record(store_set, 0);
     fork
@@ -134,8 +136,11 @@ module tb_echo_check_upset;
           @(negedge clk);
           rec_pins.push_back(sample_pins());
           cmn_upset_record(pop.full_set, rec_edges);
-          // The architectural state of the last recorded cycle.
+          // The architectural state, the program store (slot 1) and the
+          // rest of the flops of the last recorded cycle.
           cmn_upset_record(pop.arch_set, 0);
+          cmn_upset_record(store_set, 1);
+          cmn_upset_record(pop.rest_set, 0);
           rec_edges++;
         end
       end
@@ -199,13 +204,17 @@ module tb_echo_check_upset;
   // Control replays: show that a replay gives the recording back exactly, so
   // that every difference of an upset run is the upset's
   // ---------------------------------------------------------------------------
-  // From reset, with the store restored to its recorded contents and
-  // assertions on.
+  // From reset, with the store (arrays and write register) restored to its
+  // recorded contents and assertions on. As in the upset-free run they
+  // stand down for the power-on edge, and here for the edge into reset
+  // before it too: the store is restored after that edge, so the write
+  // register holds its power-up value at an edge that follows one in reset.
   task automatic control_from_reset(int unsigned seed);
     int diff;
     int first_bad;
     first_bad = -1;
     @(negedge clk);
+    $assertoff(0, dut);
     tif.rst_ni = 1'b0;
     drive('{cfg_req: '0, prog_req: '0, in_vec: '0});
     @(negedge clk);
@@ -216,6 +225,7 @@ module tb_echo_check_upset;
     for (int p = 0; p < rec_len; p++) begin
       @(posedge clk);
       @(negedge clk);
+      if (p == 0) $asserton(0, dut);
       // The reset level each edge saw; the power-on reset is released
       // between edges, as the top bench's driver does it.
       if (p + 1 < rec_len) tif.rst_ni = rec_rst[p+1];
@@ -290,7 +300,6 @@ module tb_echo_check_upset;
     pins_t now;
     string pins;
     bit safe_side;
-    int diff;
     bit decided;
     int bit_before;
     r = '{
@@ -371,12 +380,11 @@ module tb_echo_check_upset;
     if (!decided) begin
       r.cls = (cmn_upset_first_diff(pop.arch_set, 0) < 0) ? CLASS_MASKED : CLASS_LATENT;
     end
+    // The program store (arrays and write register: a word on its way into
+    // the store is store state) and the other flops, each on its own.
     if (r.cls == CLASS_MASKED) begin
-      diff = cmn_upset_first_diff(pop.full_set, rec_len - 1);
-      if (diff >= 0) begin
-        if (pop.full_names[diff].substr(0, 7) == "u_store.") r.store_differs = 1'b1;
-        else r.other_differs = 1'b1;
-      end
+      if (cmn_upset_first_diff(store_set, 1) >= 0) r.store_differs = 1'b1;
+      if (cmn_upset_first_diff(pop.rest_set, 0) >= 0) r.other_differs = 1'b1;
     end
   endtask
 
@@ -526,12 +534,14 @@ module tb_echo_check_upset;
              workload_path, seed);
     pop.load(flop_path);
     foreach (pop.problems[i]) error(pop.problems[i]);
-    for (int b = 0; b < int'(ec_pkg::NBANKS); b++) begin
-      string bank_name;
-      bank_name = $sformatf("u_store.gen_bank[%0d].u_bank.mem_q", b);
-      if (pop.var_ids.exists(bank_name) && pop.var_ids[bank_name] >= 0)
-        cmn_upset_add(store_set, pop.var_ids[bank_name]);
-      else error($sformatf("program store array %s not in the flop list", bank_name));
+    begin
+      string store_names[$];
+      ec_upset_population::store_state_names(store_names);
+      foreach (store_names[i]) begin
+        if (pop.var_ids.exists(store_names[i]) && pop.var_ids[store_names[i]] >= 0)
+          cmn_upset_add(store_set, pop.var_ids[store_names[i]]);
+        else error($sformatf("program store state %s not in the flop list", store_names[i]));
+      end
     end
     pop.report();
     foreach (focus[f]) begin
@@ -621,7 +631,7 @@ module tb_echo_check_upset;
         "flagged: %0d, of which %0d with a safe-side pin difference in the cycle before fault_o; worst upset-to-fault_o latency %0d cycles",
         tally.total[CLASS_FLAGGED], tally.flagged_by_safe_side, tally.fault_latency_max);
     $display(
-        "diagnostic pins: prog_err_o differed in %0d upsets, fault_cause_o in %0d; masked with the program store differing at the end %0d, with other non-architectural state differing %0d",
+        "diagnostic pins: prog_err_o differed in %0d upsets, fault_cause_o in %0d; masked with the program store (arrays or write register) differing at the end %0d, with other non-architectural state differing %0d",
         tally.prog_err_differs, tally.cause_differs, tally.store_differs, tally.other_differs);
     good = tally.good();
     expect_true(tally.upsets == int'(upsets) * ((focus.size() > 0) ? focus.size() : 1), $sformatf(
