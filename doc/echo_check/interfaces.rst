@@ -220,7 +220,7 @@ write path alike.
 
 A write in the cycle in which ``rst_ni`` falls may be taken in part: the
 ready flag falls asynchronously, so each flop of the write register may
-or may not load, and what it took lands at the first edge in reset. One
+or may not load, and what it took lands at the next edge, the second in reset. One
 word, in either bank and at an address that may mix that write's with
 the previous write's, may so be left undefined; the host reloads the
 program after a reset.

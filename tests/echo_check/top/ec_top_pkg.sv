@@ -1951,6 +1951,13 @@ package ec_top_pkg;
     // next cycle is the first one the block acts on.
     task reset_pulse(int hold);
       req_assert_reset = 1'b1;
+      hold_and_release(hold);
+    endtask
+
+    // The cycles of a reset that this cycle asserts (req_assert_reset) or
+    // that already fell in it: hold cycles low, rst_ni released in the last
+    // of them, then the second release cycle.
+    task hold_and_release(int hold);
       tick();
       repeat (hold - 1) tick();
       req_release_reset = 1'b1;

@@ -82,6 +82,70 @@ module tb_echo_check;
     foreach (prog[i]) prog[i] = FILLER;
   endtask
 
+  // A word that must never run: it writes 0xBAD to OUT7, which the tests
+  // check stays at SAFE_OUT.
+  function automatic instr_t garbage_word();
+    return op(40, F_LDI, out_a(7), 0, 12'hBAD);
+  endfunction
+
+  // Program of the reset tests: word 0 loads base into register reg_addr,
+  // word k (1 to outs) writes that register plus k to OUT first_out + k - 1,
+  // and word outs + 1 (zero) branches to itself; filler elsewhere.
+  task automatic counting_program(output instr_t prog[ec_top_pkg::PROG_WORDS], input int reg_addr,
+                                  input ec_pkg::imm_t base, input int first_out, input int outs);
+    fill(prog);
+    prog[0] = op(0, F_LDI, reg_addr, 0, base);
+    for (int k = 1; k <= outs; k++)
+      prog[k] = op(0, F_ADD, out_a(first_out + k - 1), reg_addr, ec_pkg::imm_t'(k));
+    prog[outs+1] = op(outs + 1, F_LDI, 0, 0, 0);
+  endtask
+
+  // Register and first OUT port of each bank's program in the reset tests.
+  function automatic int reset_prog_reg(bit bank);
+    return bank ? 2 : 1;
+  endfunction
+
+  function automatic int reset_prog_out(bit bank);
+    return bank ? 2 : 0;
+  endfunction
+
+  // Hand values of the store's words for the reset tests, and the words
+  // written in a cycle in which rst_ni fell, which no check reads.
+  instr_t store_expect[ec_pkg::NBANKS][ec_top_pkg::PROG_WORDS];
+  bit store_excluded[ec_pkg::NBANKS][ec_top_pkg::PROG_WORDS];
+
+  // The two programs of the reset tests, loaded and taken as the store's
+  // hand values with no word excluded: bank 0 counts from base0 in R1 into
+  // OUT0 on, bank 1 from base1 in R2 into OUT2 on.
+  task automatic load_reset_programs(input ec_pkg::imm_t base0, input int outs0,
+                                     input ec_pkg::imm_t base1, input int outs1);
+    instr_t p0[ec_top_pkg::PROG_WORDS];
+    instr_t p1[ec_top_pkg::PROG_WORDS];
+    counting_program(p0, reset_prog_reg(1'b0), base0, reset_prog_out(1'b0), outs0);
+    counting_program(p1, reset_prog_reg(1'b1), base1, reset_prog_out(1'b1), outs1);
+    env.load_bank(1'b0, p0);
+    env.load_bank(1'b1, p1);
+    store_expect[0] = p0;
+    store_expect[1] = p1;
+    foreach (store_excluded[b, a]) store_excluded[b][a] = 1'b0;
+  endtask
+
+  // Every word of both banks against its hand value but the excluded ones.
+  task automatic check_hand_store(string what);
+    instr_t word;
+    for (int b = 0; b < ec_pkg::NBANKS; b++) begin
+      for (int a = 0; a < ec_top_pkg::PROG_WORDS; a++) begin
+        if (store_excluded[b][a]) continue;
+        word = (b == 0) ? dut.u_store.gen_bank[0].u_bank.mem_q[a] :
+            dut.u_store.gen_bank[1].u_bank.mem_q[a];
+        env.sb.expect_true(
+            word === store_expect[b][a], $sformatf(
+            "%s: store bank %0d word %0d is %h, hand value %h", what, b, a, word, store_expect[b][a]
+            ));
+      end
+    end
+  endtask
+
   // Tick until cond_fn-like condition expressed by the caller loop; helpers.
   task automatic expect_pin(int k, data_t value, string what);
     env.sb.checks++;
@@ -981,26 +1045,12 @@ module tb_echo_check;
   endtask
 
   task automatic test_reset_late_release();
-    instr_t p0[ec_top_pkg::PROG_WORDS];
-    instr_t p1[ec_top_pkg::PROG_WORDS];
-    instr_t garbage;
-    fill(p0);
-    fill(p1);
-    garbage = op(40, F_LDI, out_a(7), 0, 12'hBAD);
-    p0[0]   = op(0, F_LDI, 1, 0, 12'h031);
-    p0[1]   = op(0, F_ADD, out_a(0), 1, 1);
-    p0[2]   = op(2, F_LDI, 0, 0, 0);  // zero: loops at 2
-    p1[0]   = op(0, F_LDI, 2, 0, 12'h041);
-    p1[1]   = op(0, F_ADD, out_a(2), 2, 1);
-    p1[2]   = op(0, F_ADD, out_a(3), 2, 2);
-    p1[3]   = op(0, F_ADD, out_a(4), 2, 3);
-    p1[4]   = op(0, F_ADD, out_a(5), 2, 4);  // replaced at each first sampling edge
-    p1[5]   = op(5, F_LDI, 0, 0, 0);  // zero: loops at 5
-    env.load_bank(1'b0, p0);
-    env.load_bank(1'b1, p1);
+    // Bank 0: OUT0 = 0x032, loops at 2. Bank 1: OUT2 to OUT5 = 0x042 to
+    // 0x045, loops at 5; word 4 is replaced at each first sampling edge.
+    load_reset_programs(12'h031, 1, 12'h041, 4);
     // No chain late, each one alone, each pair, all three.
     for (int mask = 0; mask < (1 << RST_CHAINS); mask++) begin
-      late_release_round(RST_CHAINS'(mask), p1, garbage);
+      late_release_round(RST_CHAINS'(mask), store_expect[1], garbage_word());
     end
   endtask
 
@@ -1579,11 +1629,6 @@ module tb_echo_check;
   localparam int GLITCH_RELEASE_ADDR = 2;
   localparam int GLITCH_LANDING_ADDR = 3;
 
-  // Hand values of the store's words, and the bank 0 words written in a
-  // pulse's own cycle, which no check reads.
-  instr_t glitch_expect[ec_pkg::NBANKS][ec_top_pkg::PROG_WORDS];
-  bit glitch_excluded[ec_top_pkg::PROG_WORDS];
-
   function automatic string glitch_kind_name(int kind);
     case (kind)
       GLITCH_RUNNING: return "running";
@@ -1660,27 +1705,6 @@ module tb_echo_check;
     env.sb.expect_true(
         pins_at_reset() && tif.clk === high_phase && u_clock.cycle_count == edges_before, $sformatf(
         "%s: after rst_ni rose, before the next edge: %s", what, pins_text()));
-  endtask
-
-  // Every word of both banks against its hand value but the words written
-  // in a pulse's own cycle.
-  task automatic check_glitch_store(string what);
-    instr_t word;
-    for (int b = 0; b < ec_pkg::NBANKS; b++) begin
-      for (int a = 0; a < ec_top_pkg::PROG_WORDS; a++) begin
-        if (b == 0 && glitch_excluded[a]) continue;
-        word = (b == 0) ? dut.u_store.gen_bank[0].u_bank.mem_q[a] :
-            dut.u_store.gen_bank[1].u_bank.mem_q[a];
-        env.sb.expect_true(word === glitch_expect[b][a], $sformatf(
-                           "%s: store bank %0d word %0d is %h, hand value %h",
-                           what,
-                           b,
-                           a,
-                           word,
-                           glitch_expect[b][a]
-                           ));
-      end
-    end
   endtask
 
   task automatic glitch_round(bit high_phase, int kind, int round, instr_t garbage);
@@ -1765,7 +1789,7 @@ module tb_echo_check;
     env.stim.prog_req = '{valid: 1'b1, bank: 1'b0, addr: 6'(fall_addr), data: garbage};
     env.tick();
     env.model.known[0][fall_addr] = 1'b0;
-    glitch_excluded[fall_addr] = 1'b1;
+    store_excluded[0][fall_addr]  = 1'b1;
     if (!high_phase) begin
       reset_glitch_pulse(1'b0, kind, what);
       env.sb.resets_in_operation++;
@@ -1808,8 +1832,8 @@ module tb_echo_check;
                        env.sb.prog_err_pulses - err_before,
                        high_phase ? 0 : 1
                        ));
-    glitch_expect[1][GLITCH_LANDING_ADDR] = landing;
-    check_glitch_store(what);
+    store_expect[1][GLITCH_LANDING_ADDR] = landing;
+    check_hand_store(what);
     // Registers reset by the pulse: R1 = 0, so OUT0 = 1 and OUT1 = 2.
     expect_first_retire(c0, 1, $sformatf("%s: switch requested at the third edge", what));
     env.sb.expect_retired(1, out_a(0), 16'h0001, c0, $sformatf("%s: bank 0 pc 1", what));
@@ -1830,32 +1854,198 @@ module tb_echo_check;
   endtask
 
   task automatic test_reset_glitch();
-    instr_t p0[ec_top_pkg::PROG_WORDS];
-    instr_t p1[ec_top_pkg::PROG_WORDS];
-    instr_t garbage;
     int round;
-    fill(p0);
-    fill(p1);
-    garbage = op(40, F_LDI, out_a(7), 0, 12'hBAD);
-    p0[0]   = op(0, F_LDI, 1, 0, 12'h051);
-    p0[1]   = op(0, F_ADD, out_a(0), 1, 1);
-    p0[2]   = op(0, F_ADD, out_a(1), 1, 2);
-    p0[3]   = op(3, F_LDI, 0, 0, 0);  // zero: loops at 3
-    p1[0]   = op(0, F_LDI, 2, 0, 12'h061);
-    p1[1]   = op(0, F_ADD, out_a(2), 2, 1);
-    p1[2]   = op(0, F_ADD, out_a(3), 2, 2);  // aimed at by each second release edge
-    p1[3]   = op(0, F_ADD, out_a(4), 2, 3);  // replaced at each third edge
-    p1[4]   = op(4, F_LDI, 0, 0, 0);  // zero: loops at 4
-    env.load_bank(1'b0, p0);
-    env.load_bank(1'b1, p1);
-    glitch_expect[0] = p0;
-    glitch_expect[1] = p1;
-    foreach (glitch_excluded[a]) glitch_excluded[a] = 1'b0;
+    // Bank 0: OUT0 and OUT1 = 0x052 and 0x053, loops at 3. Bank 1: OUT2 to
+    // OUT4 = 0x062 to 0x064, loops at 4; word 2 is aimed at by each second
+    // release edge, word 3 replaced at each third edge.
+    load_reset_programs(12'h051, 2, 12'h061, 3);
     round = 0;
     for (int phase = 0; phase < 2; phase++) begin
       for (int kind = 0; kind < GLITCH_KINDS; kind++) begin
-        glitch_round(1'(phase), kind, round, garbage);
+        glitch_round(1'(phase), kind, round, garbage_word());
         round++;
+      end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // A program write accepted in the cycle before rst_ni falls is in the store
+  // after the reset: it waits in the write register at the fall and lands at
+  // the first edge in reset. One write in that cycle, and three back to back,
+  // the last in that cycle. And a write in the cycle rst_ni falls, which the
+  // specification lets be taken in part, so that one word, at an address
+  // mixed from that write's and the previous write's, is left undefined:
+  // two writes back to back to program words, one to a spare word in the
+  // cycle before the fall and one to the next spare word in its cycle; the
+  // two spare words differ in the address's lowest bit, so the undefined
+  // word is one of them, at most one of them may differ from its hand value
+  // (the first spare written, the second not), and neither is run or
+  // checked again. Each from a running program (the writes go to the idle
+  // bank 1) and from the engine halted by a reset (to bank 0, which ran
+  // before that reset), with rst_ni falling in the clock's low phase, as
+  // reset_pulse drops it, and in its high phase, just after the edge that
+  // takes the last write. After the reset the written bank is switched to
+  // and run: every retirement against the model, each OUT word's value by
+  // hand at the retire slot and at the pins, every other word of both banks
+  // by hand in the store, no prog_err_o.
+  // --------------------------------------------------------------------------
+  // Program words written before the fall (ending at PRIOR_LAST_ADDR), and
+  // whether the two spare words follow, for each of the three patterns.
+  localparam int PRIOR_PATTERNS = 3;
+  localparam int PRIOR_WRITES[PRIOR_PATTERNS] = '{1, 3, 2};
+  localparam bit PRIOR_FALL_WRITE[PRIOR_PATTERNS] = '{1'b0, 1'b0, 1'b1};
+  // Words 1 to PRIOR_OUTS of each bank write OUT ports; the spare words of
+  // round r are PRIOR_SPARE_ADDR + 2r and the next, above every word run.
+  localparam int PRIOR_OUTS = 4;
+  localparam int PRIOR_LAST_ADDR = 3;
+  localparam int PRIOR_SPARE_ADDR = 32;
+  localparam ec_pkg::imm_t PRIOR_BASE0 = 12'h081;
+  localparam ec_pkg::imm_t PRIOR_BASE1 = 12'h091;
+
+  // Immediate of each OUT word of each bank, as last written.
+  ec_pkg::imm_t prior_imm[ec_pkg::NBANKS][PRIOR_OUTS+1];
+
+  // OUT word k of a bank's program with immediate imm.
+  function automatic instr_t prior_word(bit bank, int k, ec_pkg::imm_t imm);
+    return op(0, F_ADD, out_a(reset_prog_out(bank) + k - 1), reset_prog_reg(bank), imm);
+  endfunction
+
+  // Hand value of a bank's register: its word 0 loads the base.
+  function automatic data_t prior_base(bit bank);
+    return bank ? data_t'(PRIOR_BASE1) : data_t'(PRIOR_BASE0);
+  endfunction
+
+  // Hand value of OUT word k: the bank's base plus its immediate (every
+  // immediate here is below 0x800, so its sign extension adds zeros).
+  function automatic data_t prior_value(bit bank, int k);
+    return prior_base(bank) + data_t'(prior_imm[bank][k]);
+  endfunction
+
+  // The OUT ports of a bank's program against their hand values.
+  task automatic expect_prior_pins(bit bank, string what);
+    for (int k = 1; k <= PRIOR_OUTS; k++)
+      expect_pin(reset_prog_out(bank) + k - 1, prior_value(bank, k), $sformatf(
+                 "%s: bank %0d word %0d at the pin", what, bank, k));
+  endtask
+
+  // Whether a word of the store is one a write partly taken over an earlier
+  // one may reach: each bank and address bit from either write.
+  function automatic bit prior_mixed(bit bank, int addr, bit write_bank, int first_addr,
+                                     int second_addr);
+    return bank == write_bank &&
+        ((addr ^ first_addr) & ~(first_addr ^ second_addr) & (ec_top_pkg::PROG_WORDS - 1)) == 0;
+  endfunction
+
+  // The words a write partly taken in the fall's cycle may reach: at most
+  // one differs from its hand value; then they leave the checks for good.
+  task automatic check_mixed_words(bit bank, int spare, string what);
+    instr_t word;
+    int unsigned differ;
+    differ = 0;
+    for (int a = 0; a < ec_top_pkg::PROG_WORDS; a++) begin
+      if (!prior_mixed(bank, a, bank, spare, spare + 1)) continue;
+      word = bank ? dut.u_store.gen_bank[1].u_bank.mem_q[a] :
+          dut.u_store.gen_bank[0].u_bank.mem_q[a];
+      if (word !== store_expect[bank][a]) differ++;
+      store_excluded[bank][a]  = 1'b1;
+      env.model.known[bank][a] = 1'b0;
+    end
+    env.sb.expect_true(differ <= 1, $sformatf(
+                       "%s: %0d words reached by the write in the fall's cycle differ", what, differ
+                       ));
+  endtask
+
+  task automatic prior_round(int pattern, bit halted, bit high_phase, int round);
+    bit bank;
+    bit started;
+    int writes;
+    int addr;
+    int spare;
+    longint t0;
+    int unsigned err_before;
+    string what;
+    bank = !halted;
+    writes = PRIOR_WRITES[pattern];
+    spare = PRIOR_SPARE_ADDR + 2 * round;
+    what = $sformatf(
+        "reset_after_write (%0d program words%s, %s, %s phase)",
+        writes,
+        PRIOR_FALL_WRITE[pattern] ? " then 2 spare words, the second in the fall's cycle" : "",
+        halted ? "halted" : "running",
+        high_phase ? "high" : "low"
+    );
+    // Bank 0 running.
+    env.switch_to(1'b0, 0, 1'b1);
+    env.run_cycles(30);
+    expect_prior_pins(1'b0, $sformatf("%s: before the reset", what));
+    if (halted) begin
+      env.reset_pulse(2);
+      env.run_cycles(3);
+      env.sb.expect_true(!env.model.started, $sformatf("%s: engine not halted", what));
+    end
+    err_before = env.sb.prog_err_pulses;
+    // Back-to-back writes, the last one in the cycle before rst_ni falls.
+    for (int i = 0; i < writes; i++) begin
+      addr = PRIOR_LAST_ADDR - writes + 1 + i;
+      prior_imm[bank][addr] = ec_pkg::imm_t'(256 + 16 * round + addr);
+      store_expect[bank][addr] = prior_word(bank, addr, prior_imm[bank][addr]);
+      env.write_word(bank, addr, store_expect[bank][addr]);
+    end
+    if (PRIOR_FALL_WRITE[pattern]) begin
+      store_expect[bank][spare] = garbage_word();
+      env.write_word(bank, spare, store_expect[bank][spare]);
+    end
+    started = env.model.started;
+    if (high_phase) begin
+      // Just after the edge that takes the last write. The env reads rst_ni
+      // at falling edges only: the model takes the reset here, so that the
+      // next falling edge compares the pins with their reset values.
+      @(posedge tif.clk);
+      #(GLITCH_FALL);
+      env.drv.set_reset(1'b1);
+      env.model.reset_state();
+      env.sb.reset_seen();
+      if (started) env.sb.resets_in_operation++;
+    end else begin
+      env.req_assert_reset = 1'b1;
+    end
+    // The cycle in which rst_ni falls (in the high phase its inputs change
+    // after the fall).
+    if (PRIOR_FALL_WRITE[pattern]) begin
+      env.writes_in_reset = 1'b1;
+      env.stim.prog_req   = '{valid: 1'b1, bank: bank, addr: 6'(spare + 1), data: garbage_word()};
+    end
+    env.hold_and_release(2);
+    env.writes_in_reset = 1'b0;
+    if (PRIOR_FALL_WRITE[pattern]) check_mixed_words(bank, spare, what);
+    // Out of reset, engine halted: run the written bank.
+    t0 = env.cyc;
+    env.switch_to(bank, 0, 1'b1);
+    env.run_cycles(30);
+    env.sb.expect_retired(0, reset_prog_reg(bank), prior_base(bank), t0, $sformatf(
+                          "%s: bank %0d word 0", what, bank));
+    for (int k = 1; k <= PRIOR_OUTS; k++) begin
+      env.sb.expect_retired(k, out_a(reset_prog_out(bank) + k - 1), prior_value(bank, k), t0,
+                            $sformatf("%s: bank %0d word %0d", what, bank, k));
+    end
+    expect_prior_pins(bank, what);
+    env.sb.expect_true(env.sb.prog_err_pulses == err_before, $sformatf(
+                       "%s: prog_err_o pulsed %0d times", what, env.sb.prog_err_pulses - err_before
+                       ));
+    check_hand_store(what);
+  endtask
+
+  task automatic test_reset_after_write();
+    int round;
+    load_reset_programs(PRIOR_BASE0, PRIOR_OUTS, PRIOR_BASE1, PRIOR_OUTS);
+    foreach (prior_imm[b, k]) prior_imm[b][k] = ec_pkg::imm_t'(k);
+    round = 0;
+    for (int pattern = 0; pattern < PRIOR_PATTERNS; pattern++) begin
+      for (int phase = 0; phase < 2; phase++) begin
+        for (int halted = 0; halted < 2; halted++) begin
+          prior_round(pattern, 1'(halted), 1'(phase), round);
+          round++;
+        end
       end
     end
   endtask
@@ -1904,6 +2094,7 @@ module tb_echo_check;
       "fault_causes": test_fault_causes();
       "upset_recovery": test_upset_recovery();
       "reset_glitch": test_reset_glitch();
+      "reset_after_write": test_reset_after_write();
       default: env.sb.error($sformatf("unknown test %s", name));
     endcase
     env.run_cycles(10);
@@ -1935,7 +2126,8 @@ module tb_echo_check;
         "reset_late_release",
         "reset_states",
         "fault_causes",
-        "upset_recovery"
+        "upset_recovery",
+        "reset_after_write"
     };
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
