@@ -1,8 +1,9 @@
 # Reachability of the cases the top-level control proofs speak about, under
 # the same free pins and cut checker outputs (bank select included): every
 # cover must be reached.
-# The switch, fault, output and guard assertions stay on: one failing on a
-# trace found fails the run.
+# The switch, fault, output and guard assertions stay on (but for the two
+# that the second check never drops a write: the free checker bank can make
+# it drop one): one failing on a trace found fails the run.
 [options]
 mode cover
 depth 24

@@ -158,7 +158,9 @@ module ec_top_formal #(
   // and records its bits; only a clearing load without a mismatch or a reset
   // clears it. The ports go to SAFE_OUT on a mismatch, while faulted and at a
   // clearing load, and otherwise take a checked write. A program write is
-  // dropped when its bank is active in either machine or pending.
+  // judged in the cycle it is presented, waits one cycle in the store's write
+  // register and lands at the end of that cycle unless the second check drops
+  // it there.
   // ---------------------------------------------------------------------------
   ec_pkg::fault_cause_t   mismatch;
   logic                   any_mismatch;
@@ -169,8 +171,11 @@ module ec_top_formal #(
   ec_pkg::out_vec_t       out_written;
   out_req_t               out_req;
   out_req_t               out_req_q;
+  logic                   write_judged;
   logic                   write_drop;
   logic                   write_accept;
+  logic                   late_drop;
+  logic                   write_lands;
 
   // The specification's two top-level compares. Both leave out a recovery
   // load, a cycle in which both switch copies are in LOAD while the fault is
@@ -221,11 +226,43 @@ module ec_top_formal #(
     out_written[out_req_q.idx] = out_req_q.data;
   end
 
-  assign write_drop = prog_req_i.valid &&
+  // Judgement, in the cycle the write is presented: dropped when its bank is
+  // active in either machine once started, or is the bank of a pending
+  // switch. A block in reset judges nothing: the write is ignored, without
+  // prog_err_o.
+  assign write_judged = run && prog_req_i.valid;
+  assign write_drop = write_judged &&
       ((sw_started_q && ((prog_req_i.bank == u_dut.pipe_bank) ||
                          (prog_req_i.bank == u_dut.shadow_bank))) ||
        (sw_pending && (prog_req_i.bank == sw_bank_q)));
-  assign write_accept = prog_req_i.valid && !write_drop;
+  assign write_accept = write_judged && !write_drop;
+
+  // The write register: the accepted write of the cycle before and whether a
+  // switch was pending when it was judged. Like the store's, it has no reset:
+  // a write accepted in the cycle before a reset still lands, at the first
+  // edge in reset.
+  logic           wr_valid_q;
+  logic           wr_bank_q;
+  ec_pkg::pc_t    wr_addr_q;
+  ec_pkg::instr_t wr_data_q;
+  logic           wr_pending_q;
+  always_ff @(posedge clk_i) begin
+    wr_valid_q   <= write_accept;
+    wr_bank_q    <= prog_req_i.bank;
+    wr_addr_q    <= prog_req_i.addr;
+    wr_data_q    <= prog_req_i.data;
+    wr_pending_q <= sw_pending;
+  end
+
+  // Second check, at the write edge: dropped when its bank is now the bank
+  // of either machine once started, or when the register's two bank bits
+  // differ (never in this model: it holds the bank once, and the store's
+  // two bits are asserted equal to it). A write judged in cycle 0 of a
+  // switch to the bank being switched to was judged with no switch
+  // pending, and lands in cycle 1 while the switch pends.
+  assign late_drop = wr_valid_q &&
+      (sw_started_q && ((wr_bank_q == u_dut.pipe_bank) || (wr_bank_q == u_dut.shadow_bank)));
+  assign write_lands = wr_valid_q && !late_drop;
 
   always_ff @(posedge clk_i or negedge run) begin
     if (!run) begin
@@ -278,7 +315,18 @@ module ec_top_formal #(
   ec_pkg::fault_cause_t prev_mismatch_q;
   ec_pkg::prog_req_t    prev_prog_q;
   logic                 prev_drop_q;
-  logic                 prev_accept_q;
+  logic                 prev2_drop_q;
+  logic                 prev2_run_q;
+  logic                 prev_late_drop_q;
+  logic                 prev_wr_valid_q;
+  logic                 prev_lands_q;
+  logic                 prev_wr_bank_q;
+  ec_pkg::pc_t          prev_wr_addr_q;
+  ec_pkg::instr_t       prev_wr_data_q;
+  logic                 prev_sw_pending_q;
+  logic                 prev_sw_bank_q;
+  logic                 prev_active0_q;
+  logic                 prev_active1_q;
   bank_words_t          prev_bank0_q;
   bank_words_t          prev_bank1_q;
   logic                 prev_load_banks_differ_q;
@@ -307,7 +355,18 @@ module ec_top_formal #(
     prev_mismatch_q <= mismatch;
     prev_prog_q <= prog_req_i;
     prev_drop_q <= write_drop;
-    prev_accept_q <= write_accept;
+    prev2_drop_q <= prev_drop_q;
+    prev2_run_q <= prev_run_q;
+    prev_late_drop_q <= late_drop;
+    prev_wr_valid_q <= wr_valid_q;
+    prev_lands_q <= write_lands;
+    prev_wr_bank_q <= wr_bank_q;
+    prev_wr_addr_q <= wr_addr_q;
+    prev_wr_data_q <= wr_data_q;
+    prev_sw_pending_q <= sw_pending;
+    prev_sw_bank_q <= sw_bank_q;
+    prev_active0_q <= sw_started_q && (u_dut.pipe_bank == 1'b0 || u_dut.shadow_bank == 1'b0);
+    prev_active1_q <= sw_started_q && (u_dut.pipe_bank == 1'b1 || u_dut.shadow_bank == 1'b1);
     prev_bank0_q <= bank0;
     prev_bank1_q <= bank1;
   end
@@ -328,16 +387,22 @@ module ec_top_formal #(
   assign copy2    = u_dut.u_out.copy_q[2];
   assign majority = (copy0 & copy1) | (copy0 & copy2) | (copy1 & copy2);
 
-  // A bank's words after the previous cycle's accepted write, if it was
-  // aimed at that bank.
+  // A bank's words after the previous cycle's write edge: the write that
+  // waited in the register then lands, if it was aimed at that bank and the
+  // second check kept it.
   function automatic bank_words_t bank_after(input bank_words_t words_before, input logic bank);
     bank_words_t words_after;
     words_after = words_before;
-    if (prev_accept_q && prev_prog_q.bank == bank) begin
-      words_after[prev_prog_q.addr] = prev_prog_q.data;
+    if (prev_lands_q && prev_wr_bank_q == bank) begin
+      words_after[prev_wr_addr_q] = prev_wr_data_q;
     end
     return words_after;
   endfunction
+
+  // The word the previous cycle's registered write was aimed at, as the
+  // bank holds it now.
+  ec_pkg::instr_t prev_wr_word;
+  assign prev_wr_word = prev_wr_bank_q ? bank1[prev_wr_addr_q] : bank0[prev_wr_addr_q];
 
   // ---------------------------------------------------------------------------
   // Properties: single expressions over current state and registered copies
@@ -474,21 +539,66 @@ module ec_top_formal #(
 `endif
 
 `ifdef EC_FORMAL_GUARD
-      // No write reaches an active or pending bank: each bank changes only
-      // by an accepted write, at its address.
-      a_guard_bank0 : assert (!step_on || bank0 == bank_after(prev_bank0_q, 1'b0));
-      a_guard_bank1 : assert (!step_on || bank1 == bank_after(prev_bank1_q, 1'b1));
-      // The write enable never points at an active or pending bank.
+      // Contents: a bank changes only at the end of the cycle after an
+      // accepted write to it, at its address, unless the second check drops
+      // it there. No step is exempt, reset included: the first edge in reset
+      // still lands the write accepted in the cycle before.
+      a_guard_bank0 : assert (!prev_checks_q || bank0 == bank_after(prev_bank0_q, 1'b0));
+      a_guard_bank1 : assert (!prev_checks_q || bank1 == bank_after(prev_bank1_q, 1'b1));
+      // A bank either machine runs never changes.
+      a_guard_active0 : assert (!prev_active0_q || bank0 == prev_bank0_q);
+      a_guard_active1 : assert (!prev_active1_q || bank1 == prev_bank1_q);
+      // A write judged while its bank is active or pending never lands: no
+      // bank changes at the end of the next cycle.
+      a_guard_drop_never_lands :
+      assert (!prev_checks_q || !prev2_drop_q || (bank0 == prev_bank0_q && bank1 == prev_bank1_q));
+      // An accepted write lands at the end of the next cycle (with the
+      // checker's bank cut free, unless the second check dropped it).
+`ifdef EC_FORMAL_SHADOW_BANK_FREE
+      a_guard_accept_lands :
+      assert (!prev_checks_q || !prev_wr_valid_q || prev_late_drop_q || prev_wr_word == prev_wr_data_q);
+`else
+      a_guard_accept_lands :
+      assert (!prev_checks_q || !prev_wr_valid_q || prev_wr_word == prev_wr_data_q);
+`endif
+      // The write enable never points at an active bank, nor at the bank of
+      // a switch that was already pending when the write was judged.
       a_guard_we_active :
       assert (!run || !sw_started_q ||
               (!u_dut.u_store.bank_we[u_dut.pipe_bank] && !u_dut.u_store.bank_we[u_dut.shadow_bank]));
-      a_guard_we_pending : assert (!run || !sw_pending || !u_dut.u_store.bank_we[sw_bank_q]);
-      // prog_err_o pulses in the cycle after each dropped write, and only then.
-      a_prog_err_exact : assert (!checks_on || prog_err == (run && prev_on_q && prev_drop_q));
-      // A block in reset writes nothing into the store and reports nothing.
+      a_guard_we_pending :
+      assert (!run || !sw_pending || !wr_pending_q || !u_dut.u_store.bank_we[sw_bank_q]);
+      // prog_err_o pulses in the cycle after each dropped write (at judgement
+      // or at the second check), and only then.
+      a_prog_err_exact :
+      assert (prog_err == (run && prev_on_q && (prev_drop_q || prev_late_drop_q)));
+      // A block in reset accepts nothing: a write presented in a reset cycle
+      // never lands, and prog_err_o stays low.
       a_guard_reset :
-      assert (!checks_on || !prev_checks_q || prev_run_q ||
-              (bank0 == prev_bank0_q && bank1 == prev_bank1_q && !prog_err));
+      assert ((!prev_checks_q || prev2_run_q || (bank0 == prev_bank0_q && bank1 == prev_bank1_q)) &&
+              (run || !prog_err));
+      // Lemmas for the induction: the store's write register holds the
+      // model's (the write accepted in the cycle before, its bank in both
+      // bits), which is empty after a dropped write and after a cycle in
+      // reset.
+      a_guard_write_reg :
+      assert (u_dut.u_store.write_valid_q == wr_valid_q &&
+              (!wr_valid_q ||
+               (u_dut.u_store.write_bank_q == wr_bank_q &&
+                u_dut.u_store.write_bank_copy_q == wr_bank_q &&
+                u_dut.u_store.write_addr_q == wr_addr_q && u_dut.u_store.write_data_q == wr_data_q)));
+      a_guard_drop_empty : assert (!prev_drop_q || !wr_valid_q);
+      a_guard_reset_empty : assert (prev_run_q || !wr_valid_q);
+`ifndef EC_FORMAL_SHADOW_BANK_FREE
+      // Without an upset the second check never drops a write: the two bank
+      // bits are loaded together, the machines' banks change only at a load,
+      // and a write judged in the load cycle was accepted only for the bank
+      // not being loaded. In the model's terms and in the store's (a valid
+      // write register implies no late drop).
+      a_guard_no_late_drop : assert (!late_drop);
+      a_guard_store_no_late_drop :
+      assert (!u_dut.u_store.write_valid_q || !u_dut.u_store.late_drop);
+`endif
 `endif
     end
   end
@@ -566,10 +676,28 @@ module ec_top_formal #(
       c_out_write_lands :
       cover (step_on && !prev_out_req_q.safe && prev_out_req_q.we && out != prev_out_q);
       c_drop_active :
-      cover (step_on && prog_err && prev_prog_q.bank == u_dut.pipe_bank && !sw_pending);
-      c_drop_pending : cover (step_on && prog_err && prev_prog_q.bank != u_dut.pipe_bank);
+      cover (step_on && prog_err && prev_drop_q && prev_prog_q.bank == u_dut.pipe_bank && !sw_pending);
+      c_drop_pending :
+      cover (step_on && prog_err && prev_drop_q && prev_prog_q.bank != u_dut.pipe_bank);
       c_accept_after_start :
-      cover (step_on && sw_started_q && prev_accept_q && (prev_bank0_q != bank0 || prev_bank1_q != bank1));
+      cover (step_on && sw_started_q && prev_lands_q && (prev_bank0_q != bank0 || prev_bank1_q != bank1));
+      // A write judged in cycle 0 of a switch to the bank being switched to
+      // lands in cycle 1, while that switch is pending.
+      c_cycle0_write_lands :
+      cover (step_on && prev_lands_q && prev_sw_pending_q && prev_wr_bank_q == prev_sw_bank_q &&
+             (prev_bank0_q != bank0 || prev_bank1_q != bank1));
+      // A write accepted in the cycle before a reset lands at the first edge
+      // in reset.
+      c_lands_in_reset :
+      cover (prev_checks_q && prev_lands_q && !prev_run_q && (prev_bank0_q != bank0 || prev_bank1_q != bank1));
+`ifdef EC_FORMAL_SHADOW_BANK_FREE
+      // The second check drops a write whose bank the checker took between
+      // judgement and write, as an upset of its bank select would: prog_err_o
+      // pulses and no bank changes.
+      c_late_drop :
+      cover (step_on && prev_late_drop_q && !prev_drop_q && prog_err &&
+             prev_bank0_q == bank0 && prev_bank1_q == bank1);
+`endif
     end
   end
 `endif

@@ -1,7 +1,9 @@
-# The store guard with the switch's pending bank: no write reaches an
-# active or pending bank, and prog_err_o pulses exactly for a dropped write
-# (k-induction). The whole top level runs; the checker's verdict and output
-# writes are cut free, so the proof holds for any checker behaviour.
+# The store guard with the switch's pending bank: an accepted write lands
+# at the end of the next cycle, no write judged at an active or pending
+# bank or in reset ever lands, the second check never drops a write, and
+# prog_err_o pulses exactly for a dropped write (k-induction). The whole top
+# level runs; the checker's verdict and output writes are cut free, so the
+# proof holds for any checker behaviour.
 [options]
 mode prove
 depth 1
