@@ -218,8 +218,9 @@ guard pending      free (pending flag and pending bank)
 guard started      set at the end of the first load, as in the switch
                    controller
 in_sample_i        free in every cycle
-program store      arbitrary at the start (the arrays have no reset);
-                   changed only through the store's write port
+program store      arbitrary at the start, arrays and write register
+                   (neither has a reset); changed only through the store's
+                   write port
 ================== ==========================================================
 
 None of these is stronger than what the top level gives: there, fetch is
@@ -238,7 +239,9 @@ An earlier run on a quieter machine took 60 s, 2 s, 64 s, 62 s, 11 s and
 203 s for the six ``ec_core_formal`` runs. The six ``ec_top_formal`` rows
 are from ``make formal-<name>`` runs, one at a time, on the RTL whose
 ready flag is a second vote of the block reset's chains (load average 5
-to 9).
+to 9); those of ``ec_top_guard`` and ``ec_top_cover`` from two side by
+side on the RTL with the store's write register (load average about
+10).
 
 ==================== ===== =============== ===== ============== ===== =====================================
 run                  mode  engine          depth result         time  what it shows
@@ -267,8 +270,11 @@ ec_top_fault         prove smtbmc bitwuzla 1     pass           2 s   the fault 
 ec_top_out           prove smtbmc bitwuzla 1     pass           4 s   ``out_o`` moves only by a checked
                                                                       write or to SAFE_OUT, is safe after
                                                                       a mismatch, and is the vote
-ec_top_guard         prove smtbmc bitwuzla 1     pass           29 s  no write reaches an active or a
-                                                                      pending bank or lands in reset;
+ec_top_guard         prove smtbmc bitwuzla 1     pass           20 s  an accepted write lands at the end
+                                                                      of the next cycle, no other write
+                                                                      reaches a bank (none judged at an
+                                                                      active or pending bank or in reset),
+                                                                      the second check never drops one;
                                                                       ``prog_err_o`` exactly for a dropped
                                                                       write
 ec_top_compare       prove smtbmc bitwuzla 1     pass           2 s   for any pair of switch-copy states:
@@ -391,9 +397,9 @@ mismatch assertion alone, from reset, finds the checker firing.
      - 8
    * - ec_prog_store.sv
      - ``assign write_accept = prog_req_i.valid && !(bank_active || bank_pending);``
-     - ``assign write_accept = prog_req_i.valid && !bank_pending;`` (a write to the active bank lands)
-     - ec_core_mismatch, ec_vpc_shadow_pc (a_p2_level)
-     - 9
+     - ``assign write_accept = prog_req_i.valid && !bank_pending;`` (a write to the active bank is accepted)
+     - on the RTL before the store's write register, where the write landed: ec_core_mismatch, ec_vpc_shadow_pc (a_p2_level). On the RTL with it, none: the second check drops the write at its write edge and ec_core_mismatch passes (ec_vpc_shadow_pc not rerun); ec_top_guard fails (Top-level control)
+     - 9 (before the register)
    * - ec_pipe.sv
      - ``end else if (!fetch_stop_i) begin`` (before the pc increment)
      - ``end else begin`` (pc advances on a drain bubble)
@@ -443,9 +449,13 @@ fault          set by a mismatch of any cause (the checker's causes, the
 output ports   the request (SAFE_OUT after a latched fault, on a mismatch or
                a clearing load; else the checked write) taken into a commit
                register, the pins one cycle after it
-store guard    a write is dropped when its bank is active in either machine
-               once started, or is the bank of a pending switch; a write in
-               reset is ignored
+store guard    a write is judged in the cycle it is presented: dropped when
+               its bank is active in either machine once started, or is the
+               bank of a pending switch; a write in reset is ignored. An
+               accepted write waits one cycle in a write register with no
+               reset and lands at the end of it (at the first edge in reset
+               too) unless the second check drops it: its bank is then
+               active in either machine
 ============== =============================================================
 
 Each run asserts its properties and the lemmas that make them inductive
@@ -501,16 +511,31 @@ ec_top_out     ``out_o`` equals the model                each copy's commit regi
                the bitwise majority of the copies
                (``a_out_vote``), which agree
                (``a_out_copies_equal``)
-ec_top_guard   each bank changes only by an accepted     none of its own (the switch group
-               write, at its address (``a_guard_bank0``, only): the ready flag and the block
-               ``a_guard_bank1``); no write enable at an reset are two votes of the same three
-               active or the pending bank                chain flops, so no state of the
-               (``a_guard_we_active``,                   induction can set them apart
+ec_top_guard   each bank changes only at the end of the  the store's write register holds the
+               cycle after an accepted write to it, at   model's: the write accepted in the cycle
+               its address, in reset too                 before, its bank in both bits
+               (``a_guard_bank0``, ``a_guard_bank1``),   (``a_guard_write_reg``), empty after a
+               and the write lands then                  dropped write and after a cycle in reset
+               (``a_guard_accept_lands``); a bank either (``a_guard_drop_empty``,
+               machine runs never changes                ``a_guard_reset_empty``); the switch
+               (``a_guard_active0``,                     group; the ready flag and the block
+               ``a_guard_active1``); a write judged at   reset are two votes of the same three
+               an active or pending bank never lands     chain flops, so no state of the
+               (``a_guard_drop_never_lands``), nor one   induction can set them apart
+               judged in reset (``a_guard_reset``); no
+               write enable at an active bank, nor at
+               the bank of a switch pending at
+               judgement (``a_guard_we_active``,
                ``a_guard_we_pending``); ``prog_err_o``
-               high exactly in the cycle after a dropped
-               write (``a_prog_err_exact``); nothing
-               lands and no error in reset
-               (``a_guard_reset``)
+               high exactly in the cycle after a write
+               dropped at judgement or at the second
+               check, never in reset
+               (``a_prog_err_exact``,
+               ``a_guard_reset``); without an upset the
+               second check never drops a write, in the
+               model and in the store
+               (``a_guard_no_late_drop``,
+               ``a_guard_store_no_late_drop``)
 ec_top_compare for any pair of switch-copy states, any   none: the compares are combinational, so
                checker bank and verdict: the PC cause is each property is its own induction step
                the checker's or a bank difference
@@ -542,9 +567,13 @@ ec_fault_sva      every ec_fault_ctrl          set by any mismatch; held unless 
 ec_out_sva        every ec_out_ports           the pins one cycle after the commit register took
                                                the request; SAFE_OUT two cycles after safe_i;
                                                hold; the vote; SAFE_OUT in reset
-ec_guard_sva      every ec_prog_store          prog_err_o after exactly the dropped writes; an
-                                               active or pending bank stays unchanged; a bank
-                                               changes only by an accepted write, which lands
+ec_guard_sva      every ec_prog_store          prog_err_o after exactly the dropped writes (at
+                                               judgement or at the second check); an active
+                                               bank stays unchanged; a bank changes only at the
+                                               end of the cycle after an accepted write, which
+                                               lands then; in reset too (a write accepted
+                                               before it lands at its first edge, nothing
+                                               presented in it lands)
 ec_top_ctrl_sva   every echo_check             switch copies equal; ``cfg_ack_o`` the AND of
                                                both, high in cycle 6; fault set, held, cleared
                                                and first cause on the top level's mismatch and
@@ -568,7 +597,9 @@ sva`` line also counts the recovery loads in which a bank or
 ``started`` difference was left out of the compares.
 
 ``ec_top_cover`` runs the same harness in cover mode with every
-assertion above on; each cover is reached:
+assertion above on, but for the two that the second check never drops a
+write (with the checker's bank cut free it may: ``c_late_drop``); each
+cover is reached:
 
 ============================ ================================================= ====
 cover                        reached trace                                     step
@@ -578,6 +609,10 @@ c_bank_mismatch              the fault set by a difference of the two banks    4
 c_cause_held                 a second, different mismatch while faulted        5
 c_drop_pending               ``prog_err_o`` for a write to a pending bank that 5
                              no machine runs
+c_cycle0_write_lands         a write judged in cycle 0 of a switch to the bank 5
+                             being switched to lands while the switch pends
+c_lands_in_reset             a write accepted in the cycle before a reset      5
+                             lands at the first edge in reset
 c_out_write_lands            a checked write moves the pins                    5
 c_mismatch_to_safe           pins away from SAFE_OUT, back to it after a       6
                              mismatch with no fault latched before
@@ -596,6 +631,9 @@ c_fault_kept_by_plain_switch a switch without clear acknowledges and leaves    9
                              the fault
 c_ack_held                   ack high in two cycles in a row                   10
 c_ack_one_cycle              a one-cycle ack after valid fell and rose again   10
+c_late_drop                  the second check drops a write: the checker's     10
+                             bank (cut free) moved onto it between judgement
+                             and write; ``prog_err_o`` pulses, no bank changes
 ============================ ================================================= ====
 
 Deliberate test bugs for these proofs, each applied by a script to a copy
@@ -709,27 +747,56 @@ differ without an upset.
    * - ec_prog_store.sv
      - ``assign write_accept = prog_req_i.valid && !(bank_active || bank_pending);``
      - ``assign write_accept = prog_req_i.valid && !bank_active;`` (a write to the pending bank lands)
-     - ec_top_guard (a_guard_we_pending)
-     - 4
+     - ec_top_guard (a_guard_write_reg; from reset also a_guard_we_pending)
+     - 5
    * - ec_prog_store.sv
-     - ``prog_err_q <= write_drop;``
-     - ``prog_err_q <= write_drop || prog_err_q;`` (the error pulse sticks)
+     - ``assign write_accept = prog_req_i.valid && !(bank_active || bank_pending);``
+     - ``assign write_accept = prog_req_i.valid && !bank_pending;`` (a write to the active bank is accepted; the second check drops it a cycle late)
+     - ec_top_guard (a_guard_write_reg, a_guard_store_no_late_drop; from reset a_guard_write_reg)
+     - 10
+   * - ec_prog_store.sv
+     - ``prog_err_q <= write_drop || late_drop;``
+     - ``prog_err_q <= write_drop || late_drop || prog_err_q;`` (the error pulse sticks)
      - ec_top_guard (a_prog_err_exact)
      - 6
    * - echo_check.sv
      - ``store_req.valid = prog_req_i.valid && rst_ready;``
-     - ``store_req.valid = prog_req_i.valid;`` (a write in reset lands)
-     - ec_top_guard (a_guard_reset)
-     - 2
+     - ``store_req.valid = prog_req_i.valid;`` (a write in reset is accepted)
+     - ec_top_guard (a_guard_write_reg)
+     - 1
+   * - ec_prog_store.sv
+     - ``assign bank_we = (write_valid_q && !late_drop) ? (ec_pkg::NBANKS'(1) << write_bank_q) : '0;`` and the array's ``.waddr_i(write_addr_q)``, ``.wdata_i(write_data_q)``
+     - ``assign bank_we = write_accept ? (ec_pkg::NBANKS'(1) << prog_req_i.bank) : '0;`` with ``.waddr_i(prog_req_i.addr)``, ``.wdata_i(prog_req_i.data)`` (the write lands from the raw request, one edge early)
+     - ec_top_guard (a_guard_bank0, a_guard_accept_lands; from reset a_guard_bank1, a_guard_reset)
+     - 4
+   * - ec_prog_store.sv
+     - ``assign late_drop = write_valid_q && (late_active || (write_bank_q != write_bank_copy_q));``
+     - the same ``|| (guard_pending_i && write_bank_q == guard_pending_bank_i)`` (the second check also guards the pending bank: a write judged in cycle 0 of a switch to its bank is lost)
+     - ec_top_guard (a_guard_store_no_late_drop; with the two no-late-drop assertions taken out, a_guard_bank0, a_guard_accept_lands and a_prog_err_exact at step 5)
+     - 4
+   * - ec_prog_store.sv
+     - ``assign late_drop = write_valid_q && (late_active || (write_bank_q != write_bank_copy_q));``
+     - the same with ``prog_req_i.bank`` for ``write_bank_copy_q`` (the copy compared with the next request)
+     - ec_top_guard (a_guard_store_no_late_drop; with the two no-late-drop assertions taken out, the same three at step 5)
+     - 4
+   * - ec_prog_store.sv
+     - ``assign late_drop = write_valid_q && (late_active || (write_bank_q != write_bank_copy_q));``
+     - ``assign late_drop = 1'b0;`` (no second check)
+     - none of these: ec_top_guard passes, as without an upset the second check never drops a write (a_guard_no_late_drop). ec_top_cover fails (c_late_drop unreached), and ec_core_mismatch ends undecided (a_rt_level, a_rt_in_operand); from reset (bmc, depth 14) it fails a_p3_level: the core harness's free pending input lets a load make the written bank active between judgement and write
+     - 7 (ec_core_mismatch)
 
-Four of these deliberate bugs were also built into copies of the unit
+Six of these deliberate bugs were also built into copies of the unit
 benches and run on the first line of each run list, past the first
 error; the SVA twins fire on each: ``a_sw_ack_one_cycle`` (no one-cycle
 ack, bench ec_switch_ctrl), ``a_cause_holds`` (cause overwritten,
 ec_fault_ctrl), ``a_out_next`` and ``a_out_safe_next`` (a write over
-SAFE_OUT, ec_out_ports), ``a_guard_bank0_protected``,
-``a_guard_bank1_protected`` and the two ``only_by_accept`` assertions (the
-pending bank written, ec_prog_store).
+SAFE_OUT, ec_out_ports), and in ec_prog_store, whose bench moves the
+guard inputs between judgement and write: the two ``only_by_accept``
+assertions and ``a_guard_err_only_after_drop`` (the pending bank
+written), ``a_guard_bank0_protected``, ``a_guard_bank1_protected`` and
+``a_guard_err_after_drop`` (no second check), the two ``only_by_accept``
+assertions and ``a_guard_accept_lands`` (the write landing from the raw
+request).
 
 Not proved
 ----------
@@ -748,13 +815,15 @@ Not proved
   (``started`` aside in a recovery load) is a switch cause and raises
   ``fault_o`` in its cycle; what the design does next under that upset
   (the timeline, the latch, the pins), and any upset in a fault flop, an
-  output copy or commit register or a reset synchronizer chain, is outside
-  every proof (the lemmas that the copies agree assume none).
+  output copy or commit register, a reset synchronizer chain or the
+  store's write register (the second check's drop of a write whose two
+  bank bits differ), is outside every proof (the lemmas that the copies
+  agree assume none).
 * ec_rst_sync's own behaviour (assertion, release after two edges, the
   vote) is not proved; the control proofs use it as built.
-* The program store arrays are flops with no reset: the proofs take any
-  initial contents and the arrays' own behaviour (hold unless written),
-  not a model of a macro.
+* The program store arrays and its write register are flops with no
+  reset: the proofs take any initial contents and register value and the
+  arrays' own behaviour (hold unless written), not a model of a macro.
 * ``ec_core_cover`` and ``ec_top_cover`` are bounded (depth 30 and 24):
   they show the covers are reachable, not that the assumptions hold
   forever.
@@ -871,10 +940,10 @@ cg_recovery         one clearing switch ends the fault of a pipeline or   24
 Figures
 -------
 
-From one ``make coverage`` run on the RTL with one reset synchronizer
-(two votes): 82 runs of the eleven benches (55 unit runs, 27 top-level
-runs), all passed; the upset campaign not included. Lines and branches
-as lcov counts them (``lcov --list``):
+From one ``make coverage`` run (in ``.ci/run``) on the RTL with the
+program store's write register: 83 runs of the eleven benches (55 unit runs, 28
+top-level runs), all passed; the upset campaign not included. Lines and
+branches as lcov counts them (``lcov --list``):
 
 ================== ============== =============
 file               lines          branches
@@ -884,32 +953,33 @@ ec_alu             18 of 18       88 of 88
 ec_regarray        21 of 21       183 of 183
 ec_vpc             1 of 1         6 of 6
 ec_rst_sync        6 of 6         24 of 24
-ec_prog_store      6 of 6         16 of 16
+ec_prog_store      13 of 13       32 of 32
 ec_out_ports       23 of 23       96 of 96
 ec_fault_ctrl      21 of 21       48 of 48
 ec_pipe            45 of 45       118 of 118
 ec_shadow          27 of 27       66 of 66
 ec_switch_ctrl     30 of 30       68 of 68
 echo_check         19 of 19       6 of 6
-total              217 of 217     719 of 719
+total              224 of 224     735 of 735
                    (100%)         (100%)
 ================== ============== =============
 
+``ec_pkg`` has no row: its functions are inlined where they are used
+and counted there. The ec_prog_store bench makes public only the two
+bank bits it flips through VPI (its ``tb.vlt``); with every signal public
+(``--public-flat-rw``) the build kept the package's functions with 22
+coverage points that nothing in that bench calls, and the run failed at
+91.1% of lines (``make coverage-echo_check``).
+
 Covergroup bins: 86 of 86 hit. The fewest hits: a fault of the write
-address, 3 (the ``fault_causes`` run and the two ``all`` runs); a reset
-in the load cycle, 3; each of the eight ``cg_recovery`` crosses with the
-load cycle and the recovery load, 5 (three ``upset_recovery`` runs and
-the two ``all`` runs); a non-clearing load with the fault latched, 6.
-Every other bin is hit at least 7 times.
+address, 3; a reset in the load cycle, 3; each of the eight
+``cg_recovery`` crosses with the load cycle and the recovery load, 5; a
+non-clearing load with the fault latched, 6. Every other bin is hit at
+least 8 times.
 
 Before the exclusions were added, an earlier run on a previous RTL
 (without the output ports' commit stage and the reset-gated store write)
 left only the switch controller's default arm unhit.
-
-The run took 217 s of wall time on the shared 8-core machine, with
-``make test-echo_check_top`` running beside it (an earlier run took
-665 s at a load average of 16 to 24; wall times on this machine vary
-with its load).
 
 Mutants
 =======
@@ -930,8 +1000,9 @@ rtl/echo_check, assertion sections left out, classed control or data), 15
 from each class; the table's header gives the commands. The new text of
 each row was then written as a plausible one-line design slip at that line.
 
-Result of ``make mutants`` on the landed RTL: 30 killed, 0 survived, none
-waived. The first check that failed in each run:
+Result of ``make mutants-echo_check`` on the RTL with the program store's
+write register: 30 killed, 0 survived, none waived. The first check that
+failed in each run:
 
 === ==================== ======= ========================================================== ==================================
 id  line                 class   test run                                                   first check that failed
@@ -948,9 +1019,9 @@ c09 ec_fault_ctrl.sv:58  control ec_fault_ctrl +seed=1                          
 c10 ec_regarray.sv:41    control ec_regarray +seed=1                                        assertion a_hold_without_write
 c11 ec_fault_ctrl.sv:44  control ec_fault_ctrl +seed=1                                      bench check
 c12 echo_check.sv:274    control echo_check_top +test=fault_causes +seed=1                  bench check
-c13 ec_prog_store.sv:54  control ec_prog_store +seed=1                                      bench check
+c13 ec_prog_store.sv:97  control ec_prog_store +seed=1                                      bench check
 c14 ec_pipe.sv:78        control ec_pipe +seed=1 +cycles=60000                              assertion a_operand_onehot
-c15 ec_prog_store.sv:43  control ec_prog_store +seed=1                                      assertion a_pending_bank_protected
+c15 ec_prog_store.sv:50  control ec_prog_store +seed=1                                      assertion a_pending_bank_protected
 d01 ec_shadow.sv:154     data    ec_shadow +seed=1 +mode=clean +cycles=30000 +load_cases=40 bench check
 d02 ec_rst_sync.sv:33    data    ec_rst_sync +seed=1                                        bench check
 d03 ec_pipe.sv:45        data    ec_pipe +seed=1 +cycles=60000                              assertion a_p3_level

@@ -22,7 +22,7 @@ coverage_off -file "*/ec_pipe.sv" -lines 241-348
 // ec_prog_store.sv: assertion-only code inside the ifndef SYNTHESIS guard: the
 // checks and the registers and decodes only they read; synthesis never
 // sees it.
-coverage_off -file "*/ec_prog_store.sv" -lines 83-136
+coverage_off -file "*/ec_prog_store.sv" -lines 126-202
 // ec_regarray.sv: assertion-only code inside the ifndef SYNTHESIS guard: the
 // checks and the registers and decodes only they read; synthesis never
 // sees it.

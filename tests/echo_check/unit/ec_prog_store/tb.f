@@ -5,7 +5,7 @@ tests/echo_check/common/ec_tb_pkg.sv
 tests/echo_check/common/ec_tb_clock.sv
 tests/echo_check/unit/ec_prog_store/tb_ec_prog_store.sv
 --vpi
---public-flat-rw
+tests/echo_check/unit/ec_prog_store/tb.vlt
 tests/common/cmn_upset_vpi.cpp
 --top-module tb_ec_prog_store
 formal/echo_check/sva/ec_sva_count.sv

@@ -321,7 +321,9 @@ Specification: [doc/snslink/](doc/snslink/index.rst).
 | Two deliberate test bugs go unseen by the upset campaign: the checker's zero-flag compare removed, and `cfg_ack_o` taken from one switch copy | by design a single upset is caught by another compare first (the taken-flag compare one cycle later; the live switch-copy compare on `fault_o`); the unit benches catch both |
 | Behaviour after a switch-copy upset, `ec_rst_sync`, and the two machines together with the control are not proved | the proofs cover the machines without upsets and the control units with the checker's verdict free; two planted bugs that only matter when the switch copies differ are caught only by `ec_top_compare` |
 | `fault_o` and `cfg_ack_o` are compares of flops that change at the same edge | they may glitch for tens of picoseconds after an edge with no upset; both are synchronous outputs, timed against the next edge (specification, Interfaces) |
-| A program write in the cycle reset asserts may leave its word undefined | the arrays have no reset and the ready flag that gates writes is cleared asynchronously; the host reloads after reset |
+| A program write in the cycle reset asserts may leave one word undefined | the arrays and the store's write register have no reset and the ready flag that gates writes is cleared asynchronously, so the register may take that write in part (its address may mix with the previous write's); the host reloads after reset; simulation and the proofs do not model a partial take |
+| The program store's write register has no reset | a deviation from the rule that every control flop is reset, for its valid bit and its two bank bits: with a reset, a write accepted in the cycle before a reset asserts would be lost without `prog_err_o` (the top bench's reset_after_write fails on such a copy); the masked request empties it at the first edge in reset, so every release finds it empty whatever its power-up value (assertion `a_register_empty_in_reset`, the guard proof) |
+| The write register's bank-bit compare is checked by the unit bench alone | the upset campaign excludes the register with the program store, and no proof covers an upset in it; the ec_prog_store bench flips one bank bit through VPI between judgement and write and sees the write dropped with `prog_err_o` |
 | Coverage exclusions are line ranges | an RTL edit that moves an assertion section or a default arm makes `make coverage` fail until `tests/echo_check/coverage.vlt` is updated; line coverage counts procedural code only |
 | qei's missed/extra-count figure is taken on the target stretches only | free stretches (loads, index resets, reconfiguration) are judged by the model comparison alone; pin edges are applied only just after a clock edge, so metastability is not simulated; the directed `cmp_wrap` never reads CMP while it differs from CMP_SHADOW (mutant d06 is killed by a random run instead) |
 | pwm's `CFG.trip_lock` defaults to 0 and no bench or proof sets it | with the default CFG software can disable every trip input (the board's CFG sets the floor); the model has no term for it; a default of 1 (trip input 0 locked) would need a model term and a third top-level CFG |
