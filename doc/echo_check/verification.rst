@@ -113,6 +113,14 @@ two release edges dropped, the third edge taking a write and a switch,
 the store keeping its words (the word written in the pulse's own cycle,
 which the specification leaves undefined, is not checked)
 (``reset_glitch``);
+program writes accepted in the cycle just before ``rst_ni`` falls (one,
+or the last of three back to back), with the fall in the clock's low and
+in its high phase, from a running and from a halted engine: each word is
+in the store after the reset and runs after a switch to its bank,
+checked by hand at the retire slot, at the pins and word by word in both
+banks, with no ``prog_err_o`` (the word of a write in the fall's own
+cycle, and the one before it, are not run) (``reset_after_write``; part
+of ``all`` too);
 a reset in every switch state: idle before the first switch, idle while
 running, each drain cycle, the load cycle and the acknowledge
 (``reset_states``); a fault of each cause from one deliberate upset in a
