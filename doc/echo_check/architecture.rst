@@ -398,8 +398,10 @@ The write register keeps the pins off the 4,096 bank flops: with a pin
 wired to every bank flop through the write decode, a pin that may change
 right at the clock edge (an input minimum delay of 0 ps) is a hold check
 at each bank flop against the clock tree's insertion delay, and the
-layout's hold repair buffered thousands of them (Implementation). From
-the register, the write path is an internal flop-to-flop path.
+layout's hold repair then worked on the bank flops' inputs in the middle
+of the store. From the register, the write path is an internal
+flop-to-flop path, and the pins' hold checks end at 41 register flops
+(Implementation, Layout).
 
 The write register has no reset, like the arrays it feeds. A write
 accepted in the cycle before a reset asserts therefore still lands, at

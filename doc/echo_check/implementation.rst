@@ -242,8 +242,8 @@ register and the commit registers' safe and write bits; the EX path
 Layout (make pnr)
 =================
 
-``make pnr`` was run twice, each time on a copy of the working tree
-outside the repository:
+``make pnr`` was run four times, each on a copy of the working tree
+outside the repository; the first two:
 
 ============================ ===================================================
 run                          outcome
@@ -331,26 +331,73 @@ detailed router DRC violations    0
 
 So ``make pnr`` fails on this layout, by 3.3 ps of setup at WC on the
 path the margin above warned of; hold is met everywhere, the port paths
-included. It is one attempt; the fix named above (the checker's next PC
-from the retire slot's zero flag), or a registered program-write input
-that keeps the hold buffers off the 4,096 bank flops, is the next.
+included. Of the two fixes it named, the checker's next PC from the
+retire slot's zero flag, or a registered program-write input that keeps
+the pins off the 4,096 bank flops, attempt 4 took the second.
 The flow's netlist of this run keeps every redundant flop (below) and
 passes the netlist tests (replay: 100,195 pin compares, 0 differences;
 from unknown values every output known) (``make netlist-echo_check`` on that netlist,
 run on its own because the flow report's verdict stops ``make pnr``
 before them).
 
+With the store's write register (attempt 4)
+-------------------------------------------
+
+``make pnr`` on the RTL with the program store's write register
+(Architecture, Program store) and the SDC with a minimum and a maximum
+delay on every port, ``rst_ni`` included, with ``SETUP_SLACK_MARGIN`` at
+50 ps (Flow settings). The pins now end at 196 flop pins (the input
+sample, the switch copies' capture, the write register and the guard's
+error flop) instead of 4,221; the hold repair after the clock tree still
+inserted 2,970 hold buffers, because each of those input paths must
+outlast the clock tree's insertion delay (about 200 ps to a leaf at BC)
+from a pin that may change at the edge, so the buffering is per pin and
+the register saves little of it. The router needed seven passes (21,537
+violations after the first, 0 after the last; 1 h 52 min here, with
+other jobs on the machine, and 15.5 GB at its peak). Worst setup slack
+at WC: +135.5 ps after detailed placement, +127.1 ps after the clock
+tree, +58.8 ps after global route and its repair (+37.6 ps before it).
+
+================================= ===========================================
+figure                            value
+================================= ===========================================
+cells                             34,738
+cell area                         4,855.5 um2
+utilisation                       48.6 %
+WC setup                          worst slack +87.4 ps, WNS 0, TNS 0
+                                  (checker PC to checker PC: the next PC from
+                                  the checker's own zero flag)
+WC hold                           worst slack +56.6 ps, WNS 0, TNS 0
+BC setup                          worst slack +1,080.0 ps, WNS 0, TNS 0
+BC hold                           worst slack +21.4 ps, WNS 0, TNS 0
+input ports to flops, hold        +138.3 ps at WC, +42.1 ps at BC (196 flop
+                                  pins; worst ``prog_req_i`` into the write
+                                  register)
+flops to output ports, hold       +340.8 ps at WC, +185.2 ps at BC (135 of 135
+                                  output ports)
+routed nets                       33,163, none unrouted
+detailed router DRC violations    0
+max slew, capacitance, fanout     no violation
+================================= ===========================================
+
+So ``make pnr`` passes on this layout: routed, no router DRC violation,
+no negative setup or hold slack at WC and BC, port paths included. Two
+things changed against attempt 3, and the figures do not separate them:
+the write register, and the 50 ps setup margin of the flow's repairs.
+The stage figures point at the layout rather than the margin: the
+margin moved global route's repair from +37.6 to +58.8 ps, while every
+stage before it, which the margin did not touch (their slack was above
+50 ps), is 7 to 27 ps better than in attempt 3. The flow's netlist keeps
+every redundant flop, both bank bits of the write register included
+(below), and passes the netlist tests (Netlist tests).
+
 Redundancy in the flow's netlist
 ================================
 
 ``make pnr`` counts, in the flow's synthesized netlist, the flops of every
 redundant register, with the counts ``make elab`` checks in a generic
-synthesis. On the netlist of ``make timing-echo_check`` for the RTL as
-landed, and on the synthesized netlist of attempt 2 (the same 30,753
-cells), all survive (those netlists still had a second synchronizer of
-its own for the ready flag, whose six flops survived too; the ready flag
-is now the second vote of ``u_rst_sync``, so the table lists one
-synchronizer):
+synthesis. On the synthesized netlist of attempt 4 (5,678 flops, the RTL
+as landed) all survive:
 
 =========================== ========= ===================================
 register                    flops     flow instance names
@@ -363,6 +410,7 @@ switch copies A and B       14 + 14   ``u_switch_a.*``, ``u_switch_b.*``
 pipeline pc, checker PC     6 + 6     ``u_pipe``/``u_shadow.imem_addr_o``
 pipeline and checker bank   1 + 1     ``u_pipe``/``u_shadow.imem_bank_o``
 pipeline, checker files     384 + 384 ``u_pipe``/``u_shadow.u_rf.mem_q``
+store write bank bits       1 + 1     ``u_store.write_bank_q``, ``write_bank_copy_q``
 =========================== ========= ===================================
 
 Netlist tests
@@ -402,4 +450,8 @@ values, 196 cycles were checked with no unknown output and OUT0 took the
 record with one flipped ``out_o`` bit reports that cycle, and the run from
 unknown values with the reset never asserted reports unknown outputs.
 The same figures came from the synthesized netlist of attempt 2
-(``netlist-echo_check`` run in its folder ahead of the router).
+(``netlist-echo_check`` run in its folder ahead of the router). On the synthesized netlist of attempt 4 (the RTL as
+landed, under ``make pnr``) the figures are the same: 173,355 checks
+passed in the recorded run, 100,195 pin values compared over 20,040
+cycles (11 in reset) with no difference, and 196 cycles from unknown
+values with no unknown output and OUT0 taking the 17 values 6 to 22.

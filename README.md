@@ -29,8 +29,7 @@ the primitives in `rtl/common/` and nothing with echo_check:
 | snslink | SPI sensor link with delay compensation, start-bit wait and bit-serial CRC | [doc/snslink/](doc/snslink/index.rst) |
 
 echo_check, qei and pwm are released as version 1.0 (layout and netlist
-tests included; echo_check's latest layout, the first with a minimum
-delay on every port, misses WC setup by 3.3 ps: Known issues); wdog,
+tests included, each with a minimum and a maximum delay on every port); wdog,
 brake and snslink are built and verified before
 layout: their layouts come with their releases.
 
@@ -88,9 +87,8 @@ step failed.
 ## echo_check
 
 Version 1.0: every feature of the specification is built, and the
-requirement's targets, coverage, the proofs and the mutants pass; `make
-pnr` does not: its latest layout misses 400 MHz at WC by 3.3 ps (figures
-below, Known issues).
+requirement's targets, coverage, the proofs, the mutants and `make pnr`
+pass (figures below).
 
 ### Ports
 
@@ -121,7 +119,7 @@ that measured it.
 | cycles to the n-th retirement | exactly n + fill latency (3) + 4 per taken branch | exact on every retirement: 112,034 retirements over the 8 random top-level runs (`make test`, bench echo_check_top), and every retirement of the 10 ec_pipe runs (`make test`, bench ec_pipe) |
 | cfg_ack_o after cfg_req_i | within 6 cycles | worst 6 cycles over 1,583 switches in the 8 random top-level runs (`make test`, bench echo_check_top) and over every switch of the ec_switch_ctrl unit bench (`make test`) |
 | single-bit upsets masked or flagged | at least 99% of 2,000, misses printed | 2,000 of 2,000 (100.00%), 0 misses, 22 of the masked latent; a focused run of 1,800 upsets on the rarely drawn windows (bank selects in a switch, switch copies, fault flops) has no miss (`make test`, bench echo_check_upset) |
-| clock | 400 MHz on ASAP7, slow and fast corners, routed, no DRC, no negative setup or hold slack | NOT MET at WC setup by 3.3 ps (TNS -9.5 ps) on the layout with a minimum and a maximum delay on every port: every one of 33,260 nets routed, 0 router DRC violations, worst setup slack -3.3 ps at WC (checker PC through the store read and the checker's ALU to the commit registers) and +905.7 ps at BC, worst hold slack +59.3 ps at WC and +25.3 ps at BC (input ports to flops +148.2 and +38.6 ps, flops to output ports +355.7 and +195.5 ps); 34,625 cells (3,047 of them hold buffers, mostly on the program-write path), 4,871.4 um2, 49.5% utilisation (`make pnr`); the flow's netlist keeps every redundant flop (`make pnr`) and passes the replay (100,195 pin compares, 0 differences) and start-from-unknown tests (`make netlist-echo_check`); the layout before the port minimums met it with +43.3 ps |
+| clock | 400 MHz on ASAP7, slow and fast corners, routed, no DRC, no negative setup or hold slack | met on the layout with a minimum and a maximum delay on every port: every one of 33,163 nets routed, 0 router DRC violations, worst setup slack +87.4 ps at WC (checker PC to checker PC) and +1,080.0 ps at BC, worst hold slack +56.6 ps at WC and +21.4 ps at BC (input ports to flops +138.3 and +42.1 ps, flops to output ports +340.8 and +185.2 ps); 34,738 cells (2,970 of them hold buffers on the input paths), 4,855.5 um2, 48.6% utilisation; the flow's netlist keeps every redundant flop and passes the replay (100,195 pin compares, 0 differences) and start-from-unknown tests (`make pnr`); the layout before the store's write register missed WC setup by 3.3 ps |
 
 ### What works now
 
@@ -145,7 +143,8 @@ that measured it.
   IN write then read, guarded writes, fields changing while pending, a
   forced fault with non-clearing and clearing switches, program writes
   during reset, the same with late-resolving synchronizer first stages
-  forced in one, two or three chains, a reset pulse shorter than a cycle
+  forced in one, two or three chains, program writes just before a reset
+  asserts, which land and run after it, a reset pulse shorter than a cycle
   in either clock phase, a reset in every switch state, a fault of each
   cause, and recovery by one clearing switch from a bank-select or
   switch-copy upset).
@@ -154,8 +153,8 @@ that measured it.
   specification does not exclude, injected through VPI with no hook in
   the RTL, each classed against the upset-free run (specification, Upset
   campaign).
-- `make coverage`: 82 runs (55 unit-bench, 27 top-level), all pass;
-  lines 217 of 217 (100.0%) and branches 719 of 719 (100.0%) of
+- `make coverage`: 83 runs (55 unit-bench, 28 top-level), all pass;
+  lines 224 of 224 (100.0%) and branches 735 of 735 (100.0%) of
   rtl/echo_check by lcov, every file at 100% (ec_pkg has nothing to count);
   86 of 86 covergroup bins hit. Exclusions (tests/echo_check/coverage.vlt,
   each with its reason): the assertion-only `ifndef SYNTHESIS` sections and
@@ -307,7 +306,6 @@ Specification: [doc/snslink/](doc/snslink/index.rst).
 
 | item | reason |
 |---|---|
-| echo_check misses 400 MHz at WC by 3.3 ps after routing | one layout with the port minimums (`make pnr`): the hold repair put 3,047 buffers on the paths from `prog_req_i` into the 4,096 program-bank flops, and the checker's PC path to the commit registers, +43.3 ps before, ended at -3.3 ps (TNS -9.5 ps); hold is met at both corners; the next attempt is the checker's next PC from the retire slot's zero flag, or a registered program-write input (specification, Implementation) |
 | wdog, brake and snslink have no layout, no netlist tests, no coverage or mutant figures | they are built and verified up to timing before placement (`make timing-<block>`); layout, netlist tests, coverage and mutants come with their releases, so `make pnr-<block>` fails for them at the netlist step; brake's counters saturate at 2^28 - 1 clocks, which no run reaches, so its coverage needs an exclusion or a deposit bench first |
 | echo_check 1.1 (program-store ECC, input-operand parity, diagnostics bus, comparator self-test, error forcing, program signature) is not built | release 1.0 leaves the program store and the forwarded input operands uncovered, as its specification documents |
 | Verilator 5.052's `randomize()` with `dist` constraints depends on `+verilator+seed` as well as the object's seed | the same build and run line reproduce, but a random top-level run's stimulus can shift when the RTL changes (seed 3 of the top bench went from 6,348 to 6,203 retirements with the commit stage) |
