@@ -813,8 +813,9 @@ Not proved
   ec_out_ports, ec_rst_sync, the input sample register and the top-level
   wiring; it drives fetch stop, load and clear from its own environment
   above. ``ec_top_formal`` has all of them, but with the checker's
-  verdict, write stream and (in two runs) bank cut free: no one model
-  proves the machines and the control together.
+  verdict, write stream and (in three runs: ec_top_fault, ec_top_compare,
+  ec_top_cover) bank cut free: no one model proves the machines and the
+  control together.
 * Behaviour under an upset: that the checker fires is not proved; the
   core proofs only show it stays silent without one. The control proofs
   hold for any checker verdict, so a mismatch an upset causes is latched,
