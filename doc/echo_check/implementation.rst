@@ -450,8 +450,9 @@ values, 196 cycles were checked with no unknown output and OUT0 took the
 record with one flipped ``out_o`` bit reports that cycle, and the run from
 unknown values with the reset never asserted reports unknown outputs.
 The same figures came from the synthesized netlist of attempt 2
-(``netlist-echo_check`` run in its folder ahead of the router). On the synthesized netlist of attempt 4 (the RTL as
-landed, under ``make pnr``) the figures are the same: 173,355 checks
+(``netlist-echo_check`` run in its folder ahead of the router). On the
+synthesized netlist of attempt 4 (the RTL as landed, under ``make pnr``)
+the figures are the same: 173,355 checks
 passed in the recorded run, 100,195 pin values compared over 20,040
 cycles (11 in reset) with no difference, and 196 cycles from unknown
 values with no unknown output and OUT0 taking the 17 values 6 to 22.
