@@ -1,8 +1,8 @@
 // Concurrent assertions of ec_prog_store, bound into every instance: the
-// store guard of the proof (no write reaches a bank either machine runs or
-// a pending switch will activate; an accepted write lands at the end of the
-// next cycle; prog_err_o pulses exactly for a dropped write), from the ports
-// and the two banks' words.
+// store guard of the proof (no write reaches a bank either machine runs; a
+// write judged at a running or pending bank never lands; an accepted write
+// lands at the end of the next cycle; prog_err_o pulses exactly for a dropped
+// write), from the ports and the two banks' words.
 module ec_guard_sva (
     input logic                                                         clk_i,
     input logic                                                         rst_ni,
@@ -40,8 +40,9 @@ module ec_guard_sva (
   logic                                write_drop;
   logic                                write_accept;
   logic                                late_drop;
-  // The write accepted in the cycle before, per bank: the only one that may
-  // change a bank at this cycle's closing edge.
+  // The write accepted in the cycle before, and per bank: the only one that
+  // may change a bank at this cycle's closing edge.
+  logic                                accepted_valid_q;
   logic           [ec_pkg::NBANKS-1:0] accepted_q;
   logic                                accepted_bank_q;
   ec_pkg::pc_t                         accepted_addr_q;
@@ -61,11 +62,11 @@ module ec_guard_sva (
   // request while its reset is low, so from the first edge in reset on
   // nothing is registered.
   always_ff @(posedge clk_i) begin
-    tracking_q      <= reset_seen_q;
-    accepted_q      <= write_accept ? (ec_pkg::NBANKS'(1) << req_bank_i) : '0;
-    accepted_bank_q <= req_bank_i;
-    accepted_addr_q <= req_addr_i;
-    accepted_data_q <= req_data_i;
+    tracking_q       <= reset_seen_q;
+    accepted_valid_q <= write_accept;
+    accepted_bank_q  <= req_bank_i;
+    accepted_addr_q  <= req_addr_i;
+    accepted_data_q  <= req_data_i;
   end
 
   // The second check at the write edge: the accepted write's bank has
@@ -73,7 +74,8 @@ module ec_guard_sva (
   // an upset at the top level; a unit bench may drive it by moving the
   // guard inputs. (The store's other drop, its two bank bits differing,
   // needs an upset inside the store and shows at no port.)
-  assign late_drop = (accepted_q != '0) && bank_active[accepted_bank_q];
+  assign accepted_q = accepted_valid_q ? (ec_pkg::NBANKS'(1) << accepted_bank_q) : '0;
+  assign late_drop  = accepted_valid_q && bank_active[accepted_bank_q];
 
   default clocking cb @(posedge clk_i);
   endclocking
@@ -116,7 +118,7 @@ module ec_guard_sva (
   // An accepted write lands at the end of the next cycle unless the second
   // check drops it, at the first edge in reset too.
   a_guard_accept_lands :
-  assert property (disable iff (upset_expected) tracking_q && accepted_q != '0 && !late_drop |=>
+  assert property (disable iff (upset_expected) tracking_q && accepted_valid_q && !late_drop |=>
       ($past(accepted_bank_q) ? bank1_i[$past(accepted_addr_q)] : bank0_i[$past(accepted_addr_q)])
       == $past(accepted_data_q))
   else $error("a_guard_accept_lands: an accepted write is not in its bank");
