@@ -459,8 +459,10 @@ The guard reads both switch copies: the engine counts as started, and a
 switch as pending, when either copy says so, so an upset in either flag
 cannot open the guard. The pending bank is one bank, copy B's while B is
 pending, else copy A's: an upset in the captured bank of a pending copy
-can open the guard for the real pending bank for one cycle, in which
-``fault_o`` already rises (the live compare of the copies).
+opens the guard for the real pending bank until the load: writes to it in
+drain cycles 1 to 4 land without ``prog_err_o``, while ``fault_o`` is high
+from the upset on (the live compare of the copies); a write in the load
+cycle is dropped by the second check.
 
 Run-time switch (ec_switch_ctrl, two copies)
 ============================================

@@ -436,9 +436,10 @@ Trigger events (any number of them in one cycle make one event):
   never restarted by a frame, so a periodic frame starts exactly one
   clock after its tick: no jitter.
 - External (``TRIG_SRC = 2``): ``trig_i`` through ``cmn_sync`` (2 flops)
-  and an edge flop; a rising edge is an event. ``trig_i`` first sampled
-  high at the edge that ends cycle c gives the event in c + 2 and CS low
-  in c + 3.
+  and an edge flop; a rising edge is an event. The edge flop follows
+  ``trig_i`` in every mode, so a level already high when TRIG_SRC becomes
+  2 is no event. ``trig_i`` first sampled high at the edge that ends
+  cycle c gives the event in c + 2 and CS low in c + 3.
 
 An event in cycle c with ``CTRL.EN = 1``:
 

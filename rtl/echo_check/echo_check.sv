@@ -125,7 +125,7 @@ module echo_check #(
   // The guard takes the protective side of the two switch copies where one
   // flag is enough: started and pending are ORed. The pending bank is one
   // bank, B's while B is pending, else A's; an upset in it can open the
-  // guard for one cycle, in which fault_o already rises.
+  // guard until the load, while fault_o is high.
   assign guard_started      = sw_a_started || sw_b_started;
   assign guard_pending      = sw_a_pending || sw_b_pending;
   assign guard_pending_bank = sw_b_pending ? sw_b_pending_bank : sw_a_pending_bank;

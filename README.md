@@ -306,7 +306,7 @@ Specification: [doc/snslink/](doc/snslink/index.rst).
 
 | item | reason |
 |---|---|
-| wdog, brake and snslink have no layout, no netlist tests, no coverage or mutant figures | they are built and verified up to timing before placement (`make timing-<block>`); layout, netlist tests, coverage and mutants come with their releases, so `make pnr-<block>` fails for them at the netlist step; brake's counters saturate at 2^28 - 1 clocks, which no run reaches, so its coverage needs an exclusion or a deposit bench first |
+| wdog, brake and snslink have no layout, no netlist tests and no mutant table; brake and snslink have no coverage figures | they are built and verified up to timing before placement (`make timing-<block>`); layout, netlist tests and mutants come with their releases, so `make pnr-<block>` fails for them at the netlist step; so does coverage for brake and snslink (wdog's is in `make coverage`); brake's counters saturate at 2^28 - 1 clocks, which no run reaches, so its coverage needs an exclusion or a deposit bench first |
 | echo_check 1.1 (program-store ECC, input-operand parity, diagnostics bus, comparator self-test, error forcing, program signature) is not built | release 1.0 leaves the program store and the forwarded input operands uncovered, as its specification documents |
 | Verilator 5.052's `randomize()` with `dist` constraints depends on `+verilator+seed` as well as the object's seed | the same build and run line reproduce, but a random top-level run's stimulus can shift when the RTL changes (seed 3 of the top bench went from 6,348 to 6,203 retirements with the commit stage) |
 | Concurrent assertions see reset only at clock edges | the two reset synchronizers (`ec_rst_sync`, `cmn_rst_sync`) track a raw reset between edges with a flag the reset sets at once; every other assertion is disabled by a synchronized reset, which stays low through the next edge after any pulse, or checks only states the reset forces (a future look-back deeper than the synchronizer's two stages under a synchronized reset could misfire after a pulse); pulses between edges are exercised in the cmn_rst_sync, ec_rst_sync, ec_out_ports and pwm_interlock benches and the reset_glitch cases of every top bench (por_glitch too for wdog); the companion top benches' models take a reset only at an edge, so those cases bring the model in line themselves |
@@ -326,7 +326,7 @@ Specification: [doc/snslink/](doc/snslink/index.rst).
 | qei's missed/extra-count figure is taken on the target stretches only | free stretches (loads, index resets, reconfiguration) are judged by the model comparison alone; pin edges are applied only just after a clock edge, so metastability is not simulated; the directed `cmp_wrap` never reads CMP while it differs from CMP_SHADOW (mutant d06 is killed by a random run instead) |
 | pwm's `CFG.trip_lock` defaults to 0 and no bench or proof sets it | with the default CFG software can disable every trip input (the board's CFG sets the floor); the model has no term for it; a default of 1 (trip input 0 locked) would need a model term and a third top-level CFG |
 | The replay netlist tests compare the flow's netlist with the RTL in the default configuration, not with the bench's model | the flow synthesizes the default `CFG`; echo_check's and qei's top benches run another CFG, so their expected pins are recorded from an RTL copy in the default CFG (pwm's bench runs the default CFG); a flop whose reset was dropped is caught only by the start-from-unknown test |
-| The store guard takes copy B's pending bank while B is pending | an upset of that captured bank can leave the real pending bank writable for one cycle, in which `fault_o` rises from the switch-copy compare |
+| The store guard takes copy B's pending bank while B is pending | an upset of that captured bank leaves the real pending bank writable until the load: writes to it in drain cycles 1 to 4 land without `prog_err_o`, while `fault_o` is high from the upset on (switch-copy compare); a load-cycle write is dropped by the second check |
 | brake: no cross-check of the two sequencers | a flip in a pull-in, chop or phase counter can shorten channel B's pull-in or shift its chop (the coil may not pull in and the brake drags); availability, not safety: no single flip energizes the coil (specification, Architecture) |
 | brake: the upset campaign flips flops of the RTL, not of the synthesized netlist | a merge of per-channel twins in synthesis would be invisible to it; `elab-redundancy-brake` counts every twin after generic synthesis instead, and the flow's netlist keeps all 751 flops (counted by hand, not by a make target) |
 | brake: 3,430 of 6,048 upset replays have not settled when their 1,500-cycle window ends | most latched a fault that the workload does not clear within the window; what those upsets do later is not observed |
