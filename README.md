@@ -306,7 +306,7 @@ Specification: [doc/snslink/](doc/snslink/index.rst).
 
 | item | reason |
 |---|---|
-| wdog, brake and snslink have no layout, no netlist tests and no mutant table; brake and snslink have no coverage figures | they are built and verified up to timing before placement (`make timing-<block>`); layout, netlist tests and mutants come with their releases, so `make pnr-<block>` fails for them at the netlist step; so does coverage for brake and snslink (wdog's is in `make coverage`); brake's counters saturate at 2^28 - 1 clocks, which no run reaches, so its coverage needs an exclusion or a deposit bench first |
+| wdog, brake and snslink have no layout, no netlist tests and no mutant table; brake and snslink have no coverage figures | they are built and verified up to timing before placement (`make timing-<block>`); layout, netlist tests and mutants come with their releases, so `make pnr-<block>` fails for them at the netlist step; coverage of brake and snslink comes with their releases too (wdog's is in `make coverage`); brake's counters saturate at 2^28 - 1 clocks, which no run reaches, so its coverage needs an exclusion or a deposit bench first |
 | echo_check 1.1 (program-store ECC, input-operand parity, diagnostics bus, comparator self-test, error forcing, program signature) is not built | release 1.0 leaves the program store and the forwarded input operands uncovered, as its specification documents |
 | Verilator 5.052's `randomize()` with `dist` constraints depends on `+verilator+seed` as well as the object's seed | the same build and run line reproduce, but a random top-level run's stimulus can shift when the RTL changes (seed 3 of the top bench went from 6,348 to 6,203 retirements with the commit stage) |
 | Concurrent assertions see reset only at clock edges | the two reset synchronizers (`ec_rst_sync`, `cmn_rst_sync`) track a raw reset between edges with a flag the reset sets at once; every other assertion is disabled by a synchronized reset, which stays low through the next edge after any pulse, or checks only states the reset forces (a future look-back deeper than the synchronizer's two stages under a synchronized reset could misfire after a pulse); pulses between edges are exercised in the cmn_rst_sync, ec_rst_sync, ec_out_ports and pwm_interlock benches and the reset_glitch cases of every top bench (por_glitch too for wdog); the companion top benches' models take a reset only at an edge, so those cases bring the model in line themselves |
